@@ -1,0 +1,309 @@
+==========================
+Capture and replica units
+==========================
+
+1. Design
+=========
+
+``aq_capture`` takes front-end samples in the ``fe_clk`` domain, packs them
+into 64-bit words and passes the words through ``aq_async_fifo`` into the
+``clk`` domain, where a writer places them in a ring of D blocks in the
+40,000 x 64 single-port snapshot RAM. The writer numbers blocks with the
+epoch counter, keeps the residency window and honours the pin of the running
+job. The same RAM serves reads for the replica through the snapshot read
+port.
+
+``aq_replica`` is the source of the code and data transforms. It runs five
+lanes, one per fifth of the block, and sends one lane beat per clock. Code
+lanes resample the chip sequence with a code NCO. Data lanes read the block
+from the snapshot and remove the carrier with a carrier NCO and a cosine and
+sine table. Both units take the build parameter ``WIDEBAND`` and have no
+other parameter.
+
+2. Capture
+==========
+
+2.1 Packing
+-----------
+
+The packer shifts samples into a word in arrival order, so sample n of a word
+sits in the bits given by Table 1. A stream is the run of samples from a
+start or restart. Its first word carries a start flag, and every word carries
+the two-bit stream generation. Words are written only when complete, because
+the snapshot RAM has no write mask.
+
+.. table:: Table 1. Snapshot word formats
+
+   ==========  ================  ================  ====================================
+   Build       Samples per word  Sample n bits     Sample fields
+   ==========  ================  ================  ====================================
+   Narrowband  32                [2n+1:2n]         [1] sign, [0] magnitude 3
+   Wideband    8                 [8n+7:8n]         [3:0] I, [7:4] Q
+   ==========  ================  ================  ====================================
+
+The ``clk`` side drives two signals to the packer through ``aq_sync``: the
+capture run flag and a Gray-coded generation that steps at every START. A
+synchronized Gray value is always one the ``clk`` side has held, so the
+packer opens a new stream when the value it sees changes, and the writer
+drops every word whose generation differs from its own. Words still in the
+FIFO from before a START are discarded that way.
+
+The packer sees a START at the third rising edge of ``fe_clk`` after the
+START clock (two synchronizer stages), and the sample taken at that edge is
+sample 0 of the new stream. A testbench that holds ``fe_valid`` low for four
+``fe_clk`` cycles after START therefore knows that the next sample opens the
+stream. After a front-end reset the stream opens with the first sample taken
+once the sample FIFO has left reset, which takes a few clocks of both
+domains.
+
+When a complete word finds the FIFO full, the word is lost and the next word
+opens a new stream with the overflow flag set. The writer reports
+CAPTURE_OVERFLOW when that word arrives. The writer takes at most one word
+every second clock, so the FIFO fills only if the front-end sample rate
+exceeds about four times (wideband) or sixteen times (narrowband) the
+``clk`` rate.
+
+2.2 Snapshot layout
+-------------------
+
+Epoch e is stored in slot e mod D, and sample n of the epoch at ring sample
+position (e mod D) N + n. Table 2 gives the layout.
+
+.. table:: Table 2. Snapshot ring layout
+
+   ==========  ====  ===============  ===============================  ===================
+   Build       D     Words per block  First word of slot s             Offset in that word
+   ==========  ====  ===============  ===============================  ===================
+   Narrowband  256   156.25           156 s + floor(s / 4)             8 (s mod 4) samples
+   Wideband    16    2,500            2,500 s                          0
+   ==========  ====  ===============  ===============================  ===================
+
+In the narrowband build three of every four block boundaries fall inside a
+word. Such a word belongs to the earlier block, which completes when the word
+is written. Writing it already overwrites the first samples of the next
+slot, so the block after the newest is never resident.
+
+A stream that starts at an epoch that is not a multiple of 4 has its word
+grid offset from the ring's by 8 (e mod 4) samples. The writer rebuilds ring
+words from the current and the previous stream word with a fixed shift of 16,
+32 or 48 bits, chosen once per stream. It counts the words of each block
+(157, 156, 156 and 156 in a narrowband group of four, 2,500 in wideband) to
+find block ends, and divides nothing.
+
+2.3 Epochs and residency
+------------------------
+
+The epoch counter is 0 after ``rst_n`` and holds the number of the block in
+progress. It steps at every block end of the current stream, whether the
+block is written or not. A partial block dropped by a stop or a restart does
+not step it, so the next stream starts with the same number.
+
+The writer writes a block only if it has written every earlier block since
+the last restart, or if the block is the first aligned block (a multiple of 4
+in narrowband, any block in wideband) after a restart. A block is complete
+when its last word is written. The window then becomes [max(R, e - (D - 2)),
+e] for the newest complete block e and the restart epoch R. Table 3 lists
+what happens to the window.
+
+.. table:: Table 3. Window and event rules
+
+   ===============================  ===========================  ===================================
+   Cause                            Window                       Events
+   ===============================  ===========================  ===================================
+   START (any mode but stop)        Cleared at once              epoch gap
+   Stop, or MODE 0 with START       Kept, partial block dropped  none
+   One-shot reaches K blocks        Kept                         CAPTURE_DONE
+   Front-end reset while running    Cleared                      epoch gap, CAPTURE_GAP
+   FIFO overflow while running      Cleared                      epoch gap, CAPTURE_GAP, CAPTURE_OVERFLOW
+   Block start refused by the pin   Kept, capture pauses         OVERRUN
+   Block in progress loses the pin  Kept, block abandoned        OVERRUN
+   Pause ends at an aligned block   Cleared                      epoch gap
+   ===============================  ===========================  ===================================
+
+A one-shot capture counts complete blocks from its last restart, so after
+CAPTURE_DONE the window holds exactly K blocks. A one-shot START with K = 0
+stops at once with CAPTURE_DONE. The four events of ``aq_capture_ctl_if``
+are one-clock pulses and at most one of them is high in any clock. Events
+raised in the same clock wait in a pending bit and leave in the order done,
+overflow, gap, overrun. The epoch gap (``aq_epoch_if.gap``) is a separate
+one-clock pulse in the first clock that shows the cleared window.
+
+2.4 Pinning
+-----------
+
+Block w may be started, and a block w in progress may continue, only while
+``pin_valid`` is low or ``pin_epoch`` >= w - (D - 2), compared as a signed
+32-bit difference. Otherwise capture pauses with OVERRUN. While paused the
+epoch counter keeps counting, and at each aligned block start the writer
+resumes if the pin allows it. The resume is a restart.
+
+The pin compare is registered. Word decisions use the pin of the previous
+clock, so a pin raised in clock t governs every decision from clock t + 1.
+The window shown in clock t + 1 already includes every block end decided
+without the pin, so a job that checks the window in clock t + 1 or later and
+finds its blocks resident keeps them.
+
+2.5 Snapshot read port
+----------------------
+
+A reader holds ``req`` and ``addr`` until ``gnt``. ``gnt`` is high in the
+same clock as ``req`` unless the writer uses the port in that clock. At the
+front-end rates of the specification the writer takes at most one clock in
+240. ``rvalid`` and ``rdata`` come exactly two clocks after a
+granted clock, because the request is registered before the RAM.
+
+2.6 Ports
+---------
+
+Table 4 lists the ports of ``aq_capture``.
+
+.. table:: Table 4. Ports of aq_capture
+
+   ========  ==========================  =====  ==============================================
+   Port      Type                        Width  Function
+   ========  ==========================  =====  ==============================================
+   clk       input                       1      Engine clock
+   rst_n     input                       1      Engine reset, synchronous, active low
+   fe_clk    input                       1      Front-end clock
+   fe_rst_n  input                       1      Front-end reset, synchronous to fe_clk
+   fe_valid  input                       1      Sample present, fe_clk domain
+   fe_data   input                       8      Sample, fe_clk domain
+   ctl       aq_capture_ctl_if.capture   n/a    Mode, start, stop, status and events
+   epoch     aq_epoch_if.capture         n/a    Window, run flag, epoch gap and pin
+   snap      aq_snap_rd_if.server        n/a    Snapshot read port
+   ========  ==========================  =====  ==============================================
+
+3. Replica
+==========
+
+3.1 Commands and lanes
+----------------------
+
+A start with kind XF_CODE or XF_DATA is taken while ``ready`` is high, and
+``ready`` falls in the next clock. Starts of other kinds are ignored. After
+six clocks of setup the lanes fetch their first words, and the first beat
+leaves 21 clocks after the start when no snapshot read is refused. The beats
+carry index 0 to N/5 - 1 in order. A beat leaves in every clock in which all
+five lanes hold a word, so bubbles appear only when snapshot reads are
+refused for long. ``ready`` rises in the clock after the last beat.
+
+Each lane has a four-word FIFO (``aq_fifo``) and takes a credit when its read
+is chosen, so a returning word always finds room. One request register
+serves the snapshot port (data) or the chip buffer (code), and lanes are
+chosen round robin. A wideband data command needs five reads in eight clocks,
+a narrowband one five in 32. Every lane reads exactly the words it uses, and
+the last beat drops the words still held, so the FIFOs are empty between
+commands. Snapshot reads stay inside the commanded block.
+
+3.2 Code NCO
+------------
+
+Chip i of the chip buffer is bit i mod 64 of word i / 64. The buffer holds
+two codes in one ``aq_ram_1r1w``, code b at words b x 16 (narrowband) or
+b x 160 (wideband). Lane j starts at sample n0 = j N/5 with chip
+floor(n0 R / 2^32) mod L and fraction n0 R mod 2^32, constants of the build.
+R is L/N x 2^32 rounded to nearest (878,750,309 narrowband, 2,196,875,772
+wideband).
+
+The fraction accumulator runs one sample ahead of the chip counter, and the
+carry it produces is registered. The chip counter then steps on a flop and
+wraps at L with an increment and a compare. In both builds n R / 2^32 stays
+below L for n < N, so the wrap never occurs within a block, but it is kept to
+match the definition of the replica. A code lane value is +2^16 for chip bit
+0 and -2^16 for bit 1, with zero imaginary part.
+
+3.3 Carrier NCO and table
+-------------------------
+
+Each data lane keeps its own 32-bit phase, started at (j N/5) F mod 2^32 plus
+2^21 and stepped by F = CENTRE_FREQ + F_off or - F_off per beat. The start
+values are formed with shifts and adds (N/5 = 125 N1). Because of the 2^21
+start offset, the top 10 phase bits are the table index rounded to nearest.
+
+The table has 1,024 entries of round(2^15 cos(2 pi k / 1024)) and
+round(2^15 sin(2 pi k / 1024)), clipped to +-32,767. The symmetric clip
+makes the table odd-symmetric, so it is held as one quarter wave of 257
+values of 15 bits, read through two 256-entry ROMs (``aq_replica_sine``, the
+second holding entries 1 to 256). The lane folds the quadrant into the signs
+of the sample components. The table is generated by ``scripts/gen_sine.py``.
+Compared with a table clipped at the positive end only, it differs at
+k = 512 (cosine) and k = 768 (sine), where it holds -32,767 instead of
+-32,768.
+
+The index rounding leaves a phase error spread evenly over +-pi/1024, about
+1.8 mrad rms, which is about 55 dB below the signal. Amplitude rounding
+adds an error more than 40 dB smaller than that.
+
+The wipe-off is (I + jQ)(cos - j sin) = (I cos + Q sin) + j(Q cos - I sin),
+with Q = 0 in the narrowband build. The multipliers are 5 x 16 bits and span
+two stages. A data beat leaves six clocks after the lanes advance.
+
+3.4 Scaling
+-----------
+
+``src_exp`` and ``src_shift`` are decoded from ``cmd.kind`` alone. A true
+lane value is the lane value times 2^src_exp. The first radix-5 pass forms a
+5-point DFT of five lane values and turns outputs by twiddles. Its output
+magnitude is therefore at most five times the largest input magnitude, and
+no component exceeds the magnitude. Table 5 gives the constants and the
+resulting bound, which must stay below 2^19 - 1 = 524,287.
+
+.. table:: Table 5. Source scaling
+
+   ==================  ==========================  =======  =========  ===================
+   Kind                Largest lane magnitude      src_exp  src_shift  First-pass bound
+   ==================  ==========================  =======  =========  ===================
+   CODE                2^16                        -16      0          327,680
+   DATA, narrowband    3 x 32,768.6 = 98,306       -15      0          491,529
+   DATA, wideband      8 sqrt(2) x 32,768.6        -15      2          463,418
+   ==================  ==========================  =======  =========  ===================
+
+The largest radius of the table is 32,768.6. The bound uses magnitudes rather than the per-component growth
+of 8, which would cost the narrowband data transform one bit for no gain.
+The margin of at least 6% covers the rounding inside the first pass.
+
+3.5 Ports
+---------
+
+Table 6 lists the ports of ``aq_replica``. The lane interface must be built
+with INDEX_W = $clog2(N/5), which is 10 narrowband and 12 wideband.
+
+.. table:: Table 6. Ports of aq_replica
+
+   =======  =========================  =====  ================================================
+   Port     Type                       Width  Function
+   =======  =========================  =====  ================================================
+   clk      input                      1      Engine clock
+   rst_n    input                      1      Engine reset, synchronous, active low
+   cmd      aq_replica_cmd_if.replica  n/a    Start, kind, epoch, offset, centre, buffer, scaling
+   snap     aq_snap_rd_if.reader       n/a    Snapshot reads, to aq_capture
+   chip_wr  aq_chip_wr_if.store        n/a    Chip buffer writes from the host
+   lane     aq_lane_if.source          n/a    Lane beats to the transform
+   =======  =========================  =====  ================================================
+
+4. Assertions
+=============
+
+The bound checkers ``aq_capture_chk`` and ``aq_replica_chk`` carry their own
+``bind`` statements and are for simulation only. Table 7 lists what they
+check.
+
+.. table:: Table 7. Checker properties
+
+   ==============  ====================================================================
+   Checker         Properties
+   ==============  ====================================================================
+   aq_capture_chk  Window span at most D - 2, opens on one block, ends step by at most
+                   one, idle while stopped. No write into the slot of a pinned block
+                   that was resident once the pin settled, and such a block never
+                   leaves the window except by a restart. Grant only on request, always
+                   when the port is free, never with a write. Read data exactly two
+                   clocks after a grant. Addresses below 40,000. Events one-hot and one
+                   clock long.
+   aq_replica_chk  Start only while ready and only for code or data. Beats only while
+                   a command runs, indexes 0 to N/5 - 1 in order, all of them before
+                   ready. Snapshot reads only for data commands, held until granted,
+                   inside the commanded block. Chip reads only for code commands and
+                   only of the commanded buffer. Lane FIFOs never refuse a word, and
+                   nothing is held or in flight while ready.
+   ==============  ====================================================================

@@ -1,0 +1,223 @@
+// =============================================================================
+// aq_capture_chk.sv  Residency, pinning and snapshot port assertions
+// =============================================================================
+
+module aq_capture_chk
+  import aq_pkg::*;
+#(
+    parameter bit WIDEBAND = 1'b0
+) (
+    input logic clk,
+    input logic rst_n,
+
+    // window and events
+    input logic               running,
+    input logic               epoch_valid,
+    input logic [EPOCH_W-1:0] newest_epoch,
+    input logic [EPOCH_W-1:0] oldest_epoch,
+    input logic               done_event,
+    input logic               overflow_event,
+    input logic               gap_event,
+    input logic               overrun_event,
+
+    // pin
+    input logic               pin_valid,
+    input logic [EPOCH_W-1:0] pin_epoch,
+
+    // snapshot port and RAM
+    input logic                   snap_req,
+    input logic [SNAP_ADDR_W-1:0] snap_addr,
+    input logic                   snap_gnt,
+    input logic                   snap_rvalid,
+    input logic                   write_valid,
+    input logic [SNAP_ADDR_W-1:0] write_addr,
+    input logic                   ram_en,
+    input logic                   ram_we,
+    input logic [SNAP_ADDR_W-1:0] ram_addr
+);
+
+  localparam int POINTS = points_of(n1_of(WIDEBAND), R5_DIGITS_FULL);
+  localparam int RING_BLOCKS = ring_blocks_of(WIDEBAND);
+  localparam int SNAP_WORDS = snapshot_words_of(WIDEBAND);
+  localparam int WORD_SHIFT = $clog2(samples_per_word_of(WIDEBAND));
+  localparam int RING_SLOT_W = $clog2(RING_BLOCKS);
+
+  // Clocks from a pin change until every snapshot write honours it
+  localparam int PIN_SETTLE = 3;
+
+  // ---------------------------------------------------------------------------
+  // Residency window
+  // ---------------------------------------------------------------------------
+  logic [EPOCH_W-1:0] window_span;
+
+  assign window_span = newest_epoch - oldest_epoch;
+
+  window_within_ring :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    epoch_valid |-> window_span <= RING_BLOCKS - 2);
+
+  window_opens_on_one_block :
+  assert property (@(posedge clk) disable iff (!rst_n) $rose(
+      epoch_valid
+  ) |-> newest_epoch == oldest_epoch);
+
+  newest_steps_by_one :
+  assert property (@(posedge clk) disable iff (!rst_n) epoch_valid && $past(
+      epoch_valid
+  ) |-> newest_epoch == $past(
+      newest_epoch
+  ) || newest_epoch == $past(
+      newest_epoch
+  ) + 1'b1);
+
+  oldest_steps_by_one :
+  assert property (@(posedge clk) disable iff (!rst_n) epoch_valid && $past(
+      epoch_valid
+  ) |-> oldest_epoch == $past(
+      oldest_epoch
+  ) || oldest_epoch == $past(
+      oldest_epoch
+  ) + 1'b1);
+
+  window_idle_while_stopped :
+  assert property (@(posedge clk) disable iff (!rst_n) !$past(
+      running
+  ) && !running |-> $stable(
+      newest_epoch
+  ) && $stable(
+      oldest_epoch
+  ));
+
+  // ---------------------------------------------------------------------------
+  // Pin
+  // ---------------------------------------------------------------------------
+  // A word of slot s spans the samples of s and, in the narrowband build, the
+  // word at either end may be shared with the neighbouring slot.
+  logic [            2:0] pin_age;
+  logic [    EPOCH_W-1:0] pin_epoch_seen;
+  logic [RING_SLOT_W-1:0] pin_slot;
+  logic [           31:0] pin_first_word;
+  logic [           31:0] pin_last_word;
+  logic                   pin_resident;
+  logic                   pin_protected;
+  logic [    EPOCH_W-1:0] pin_offset;
+
+  assign pin_slot       = pin_epoch[RING_SLOT_W-1:0];
+  assign pin_first_word = (32'(pin_slot) * POINTS) >> WORD_SHIFT;
+  assign pin_last_word  = ((32'(pin_slot) + 1) * POINTS - 1) >> WORD_SHIFT;
+  assign pin_offset     = pin_epoch - oldest_epoch;
+  assign pin_resident   = epoch_valid && pin_offset <= window_span;
+
+  // A block that was resident once the pin settled stays protected for as
+  // long as the pin holds, also across a restart that drops it from the window
+  always_ff @(posedge clk) begin
+    pin_epoch_seen <= pin_epoch;
+    if (!rst_n || !pin_valid || pin_epoch_seen != pin_epoch) begin
+      pin_age       <= '0;
+      pin_protected <= 1'b0;
+    end else begin
+      if (pin_age != '1) begin
+        pin_age <= pin_age + 1'b1;
+      end
+      if (int'(pin_age) >= PIN_SETTLE - 1 && pin_resident) begin
+        pin_protected <= 1'b1;
+      end
+    end
+  end
+
+  pin_respected :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    pin_valid && (pin_protected || (int'(pin_age) >= PIN_SETTLE && pin_resident)) &&
+      ram_en && ram_we |->
+      32'(ram_addr) < pin_first_word || 32'(ram_addr) > pin_last_word);
+
+  pinned_block_kept :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    pin_valid && pin_protected && epoch_valid && $past(
+      epoch_valid
+  ) && $past(
+      pin_resident
+  ) |-> pin_resident);
+
+  // ---------------------------------------------------------------------------
+  // Snapshot port
+  // ---------------------------------------------------------------------------
+  grant_needs_request :
+  assert property (@(posedge clk) disable iff (!rst_n) snap_gnt |-> snap_req);
+
+  grant_when_free :
+  assert property (@(posedge clk) disable iff (!rst_n) snap_req && !write_valid |-> snap_gnt);
+
+  write_wins_port :
+  assert property (@(posedge clk) disable iff (!rst_n) write_valid |-> !snap_gnt);
+
+  read_data_two_after_grant :
+  assert property (@(posedge clk) disable iff (!rst_n) snap_gnt |-> ##2 snap_rvalid);
+
+  read_data_only_after_grant :
+  assert property (@(posedge clk) disable iff (!rst_n) snap_rvalid |-> $past(snap_gnt, 2));
+
+  read_address_in_ring :
+  assert property (@(posedge clk) disable iff (!rst_n) snap_req |-> int'(snap_addr) < SNAP_WORDS);
+
+  write_address_in_ring :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    write_valid |-> int'(write_addr) < SNAP_WORDS);
+
+  write_only_while_running :
+  assert property (@(posedge clk) disable iff (!rst_n) write_valid |-> $past(running));
+
+  ram_access_follows_port :
+  assert property (@(posedge clk) disable iff (!rst_n) ram_en |-> $past(
+      write_valid
+  ) || $past(
+      snap_gnt
+  ));
+
+  // ---------------------------------------------------------------------------
+  // Events
+  // ---------------------------------------------------------------------------
+  events_one_hot :
+  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(
+      {done_event, overflow_event, gap_event, overrun_event}
+  ));
+
+  done_is_pulse :
+  assert property (@(posedge clk) disable iff (!rst_n) done_event |=> !done_event);
+
+  overflow_is_pulse :
+  assert property (@(posedge clk) disable iff (!rst_n) overflow_event |=> !overflow_event);
+
+  gap_is_pulse :
+  assert property (@(posedge clk) disable iff (!rst_n) gap_event |=> !gap_event);
+
+  overrun_is_pulse :
+  assert property (@(posedge clk) disable iff (!rst_n) overrun_event |=> !overrun_event);
+
+endmodule
+
+bind aq_capture aq_capture_chk #(
+    .WIDEBAND(WIDEBAND)
+) u_aq_capture_chk (
+    .clk           (clk),
+    .rst_n         (rst_n),
+    .running       (running),
+    .epoch_valid   (epoch_valid),
+    .newest_epoch  (newest_epoch),
+    .oldest_epoch  (oldest_epoch),
+    .done_event    (done_event),
+    .overflow_event(overflow_event),
+    .gap_event     (gap_event),
+    .overrun_event (overrun_event),
+    .pin_valid     (epoch.pin_valid),
+    .pin_epoch     (epoch.pin_epoch),
+    .snap_req      (snap.req),
+    .snap_addr     (snap.addr),
+    .snap_gnt      (snap.gnt),
+    .snap_rvalid   (snap.rvalid),
+    .write_valid   (write_valid),
+    .write_addr    (write_addr),
+    .ram_en        (ram_en),
+    .ram_we        (ram_we),
+    .ram_addr      (ram_addr)
+);
