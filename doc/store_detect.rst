@@ -1,0 +1,307 @@
+=============================
+Spectrum store and detect
+=============================
+
+1. Design
+=========
+
+The spectrum store keeps the data spectra and the code spectrum between
+transforms and feeds the correlation transforms. It writes the output beats of
+a code or data transform into its banks. For a correlation transform it reads
+one stored spectrum, shifted by the cell's bin offset, and streams its
+conjugate times the code spectrum into the transform at one beat per clock.
+
+Detect takes the output beats of every correlation transform. It forms the
+power of each point, accumulates the blocks of a cell in its accumulator, and
+on the cell's last block passes the final values through five sorted lists,
+one per lane, and a cell sum. From the lists it finds the cell's peak and
+exact second peak, compares the peak with the best of the job and adds the
+cell sum to the floor. At the end of the job it gives the result in record
+format.
+
+Both units are built for the narrowband and the wideband build by the
+parameter ``WIDEBAND``, and for a reduced transform size by ``R5_DIGITS``
+(N = N1 x 5^R5_DIGITS). In the text, N is the transform size and N/5 the
+number of beats of a transform.
+
+2. Spectrum store
+=================
+
+2.1 Storage
+-----------
+
+Table 1 lists the RAMs. Every RAM is a single-port aq_ram_sp. A stored value
+is a 16-bit I and a 16-bit Q in one 32-bit word (I in the upper half).
+
+.. table:: Table 1. Spectrum store RAMs
+
+   ==============  =====  ================  =====================================
+   RAM             Count  Words             Contents
+   ==============  =====  ================  =====================================
+   Slot bank j     5      S x N/5           X[a + j N/5] of slot s at s N/5 + a
+   Code bank j     5      N/5               C[a + j N/5] at a
+   ==============  =====  ================  =====================================
+
+Each slot and the code spectrum also have a signed 8-bit exponent and a
+sticky saturation bit in registers. All of them are 0 after reset.
+
+2.2 Writing a spectrum
+----------------------
+
+``cmd.arm`` is given in the cycle of the transform start, with ``arm_code``
+or ``arm_slot``. The next N/5 beats on ``wr_lane`` are written, lane j into
+bank j at the beat's index, in any index order. Each 20-bit component v is
+stored as round(v / 16) with round half to even. Only the largest positive
+values can round to 2^15, and they are clipped to 2^15 - 1.
+
+At ``xf.done`` the exponent out_exp + 4 is stored with the saturation bit,
+which is the OR of ``xf.done_sat``, any clip of the conversion and an exponent
+above 127 (the exponent is then held at 127).
+
+2.3 Correlation read
+--------------------
+
+``cmd.read_start`` with ``read_slot`` and ``read_shift`` k (-10 to +10)
+starts a stream of N/5 beats, index m0 = 0, 1, ..., N/5 - 1, one per clock
+with no bubble. Lane j of beat m0 carries, with m = m0 + j N/5,
+
+  Y[m] = conj(X[(m + k) mod N]) C[m].
+
+X[(m + k) mod N] is at address (m0 + k) mod N/5 of slot bank (j + r) mod 5,
+where r is -1, 0 or +1 depending on whether m0 + k is below 0, in range or at
+N/5 or above. The five reads of one beat therefore fall in five distinct
+banks. The code word of lane j comes from code bank j at address m0.
+
+The product of two stored values is below 2^31 in magnitude, and the real and
+imaginary parts are rounded half to even to 20 bits after dropping 13 bits, so
+the result is at most 2^18 and never clips. The source settings are
+combinational from ``read_slot``, as given in Table 2.
+
+.. table:: Table 2. Correlation source settings
+
+   ==============  =========================================================================
+   Output          Value
+   ==============  =========================================================================
+   src_exp         slot exponent + code exponent + 13, held to -128 .. 127
+   src_shift       2, because Y is below 2^18 and a radix-5 pass grows it by less than 8
+   read_sat        slot saturation OR code saturation OR src_exp out of range
+   ==============  =========================================================================
+
+2.4 Ports and timing
+--------------------
+
+Table 3 lists the ports of ``aq_spectrum_store``.
+
+.. table:: Table 3. Ports of aq_spectrum_store
+
+   ========  =======================  =====================================================
+   Port      Type                     Use
+   ========  =======================  =====================================================
+   clk       input logic              Clock
+   rst_n     input logic              Synchronous reset, active low
+   cmd       aq_store_cmd_if.store    Arming, correlation reads, source settings, ready
+   xf        aq_xform_ctl_if.monitor  out_exp, done and done_sat of the transform
+   wr_lane   aq_lane_if.sink          Transform output beats
+   rd_lane   aq_lane_if.source        Correlation input beats
+   ========  =======================  =====================================================
+
+The first ``rd_lane`` beat comes 8 clocks after ``read_start``. ``cmd.ready``
+is low from ``arm`` until the exponent is stored at ``xf.done``, and from
+``read_start`` until the last beat has left. Reads and writes never overlap,
+because one transform runs at a time, and the bound checker asserts it.
+
+3. Detect
+=========
+
+3.1 Storage
+-----------
+
+The accumulator is five aq_ram_1r1w banks of A x N/5 words of 30 bits, bank j
+holding lane j of accumulator slot a at a N/5 + index. A is 7 in the
+narrowband build and 1 in the wideband build. Each accumulator slot has one
+signed exponent register.
+
+3.2 Power and accumulation
+--------------------------
+
+For an output point (I, Q) of a transform with exponent e, the power
+I^2 + Q^2 (below 2^40) is rounded half to even to a word p after dropping 15
+bits, so p is at most 2^24 and its exponent is 2e + 15. The record powers are
+p x 2^(2e + 15), which are the absolute units of the interface specification
+when the exponents of the sources are correct.
+
+The first block of a cell writes p with its exponent. A later block compares
+its exponent b with the slot's exponent a. When b >= a, the stored word is
+rounded after dropping b - a bits and the slot takes exponent b. When b < a,
+p is rounded after dropping a - b bits more. All rounding is half to even, and
+a drop of 63 bits or more gives 0. The sum is held at 2^30 - 1 and sets the
+saturation flag. A sum of 64 blocks of 2^24 just reaches 2^30, so
+saturation needs the full-scale corner of the transform in every block.
+
+Because there is only one exponent per slot, every stored word of the slot
+is realigned during the read-modify-write of the block, before any word is
+written with the new exponent. The pipeline is six stages deep, with the RAM
+read two stages before the write, and the next block starts only after
+``ctl.ready``, which waits for the pipeline to drain.
+
+3.3 Lane lists and the exact second peak
+----------------------------------------
+
+On a cell's last block the final values are not written back. They enter one
+systolic list per lane, of K = 2E + 2 entries (10 narrowband, 4 wideband).
+An entry holds a value and its index. An arriving value moves one entry per
+clock, and each entry keeps the better of its own value and the passing value
+and hands the other on, so each entry does one compare per clock. Values are
+ordered by size, and equal values by the lower index. After the stream the
+list holds the K best values of the lane in order.
+
+The union of the five lists contains the cell's peak P and its second peak S,
+the best value at a circular distance of more than E from P. P is the best
+value of its lane, so it heads that lane's list. S belongs to some lane L.
+If S were missing from the list of L, the list would hold K = 2E + 2 values
+of L better than S. A lane holds consecutive indices, so at most 2E + 1 of
+them lie within E of P, and one of the K values would lie outside the window
+and be better than S, which contradicts the choice of S.
+
+3.4 Merge, job best and floor
+-----------------------------
+
+The lists are copied to the merge max(K, 5) clocks after the last final
+value, when the lists and the cell sum have settled, and the merge runs while
+the next transform starts. It takes the cell peak from the
+five list heads, scans the lists for the first entry of each lane outside the
+window of P, and takes the best of those five as the second peak. Ties go to
+the lower index.
+
+The cell peak v with exponent c is normalised to a 30-bit mantissa with its
+top bit set and compared with the job best. A nonzero value beats zero, then
+the larger exponent, then the larger mantissa, then the lower cell and the
+lower index. Zero values are ordered by cell and index only. The best keeps
+its cell, index, second peak and exponent.
+
+The cell sum of the N final values, with exponent c, is added to the job sum
+after the smaller exponent is aligned to the larger with rounding half to
+even. A zero term keeps the exponent of the other term.
+
+3.5 Result
+----------
+
+``ctl.job_finish`` is given after ``xf.done`` of the last correlation
+transform. Detect waits for the last merge and then forms the record fields
+of Table 4, which stay valid with ``ctl.result_valid`` until the next
+``ctl.job_start``.
+
+.. table:: Table 4. Detect results
+
+   ============  ========================================================================
+   Output        Value
+   ============  ========================================================================
+   power_exp     EXP = c + t - 31 of the best value (t = top bit position), held to -128 .. 127
+   peak_mant     v x 2^(c - EXP), bit 31 set
+   second_mant   second peak x 2^(c - EXP)
+   floor_mant    mean of the 42 N values at EXP, rounded half to even
+   peak_index    Index of the best value
+   peak_cell     Cell of the best value
+   second_index  Index of the second peak in the peak's cell
+   detected      floor_mant > 0 and 256 x peak_mant > ratio x floor_mant
+   zero_power    Every value is zero: mantissas, power_exp and detected are 0
+   saturated     Live sticky flag of the job (section 3.6)
+   ============  ========================================================================
+
+The floor is computed from the job sum, cut to its top 24 bits, times the
+constant round(2^R / (42 N)) of 18 bits, where R = 17 + ceil(log2(42 N)). The
+relative error of the constant and the cut is below 2^-17.
+
+When all values are zero the tie rules give peak cell 0, peak index 0 and
+second index E + 1. When EXP would be below -128, it is held at -128 and the
+mantissas are shifted right with rounding, so the peak loses bit 31. When it
+would be above 127, it is held at 127, the mantissas are clipped to
+2^32 - 1 and the saturation flag is set. The high case needs a transform
+exponent above 57 and the low case one below -56.
+
+3.6 Saturation
+--------------
+
+The saturation flag is set by ``xf.done_sat`` of a correlation transform that
+detect was given a context for, by an accumulator sum held at 2^30 - 1, and by
+a clipped record mantissa. It is cleared by ``ctl.job_start`` and is valid at
+any time, so that the record of an aborted job can take it. Detect ignores
+``done_sat`` of other transforms.
+
+3.7 Ports and timing
+--------------------
+
+Table 5 lists the ports of ``aq_detect``.
+
+.. table:: Table 5. Ports of aq_detect
+
+   =====  =======================  =====================================================
+   Port   Type                     Use
+   =====  =======================  =====================================================
+   clk    input logic              Clock
+   rst_n  input logic              Synchronous reset, active low
+   ctl    aq_detect_ctl_if.detect  Job control, transform context, results
+   xf     aq_xform_ctl_if.monitor  out_exp, done and done_sat of the transform
+   lane   aq_lane_if.sink          Transform output beats
+   =====  =======================  =====================================================
+
+``ctl.context_valid`` is accepted while ``ctl.ready`` is high, in the cycle of
+the transform start. Detect uses the next N/5 beats and ignores beats of
+transforms without a context. The block exponent is taken from ``xf.out_exp``
+at the first beat. ``ctl.ready`` is low from the context until the pipeline has
+drained, and after a last block until the lists are copied to the merge.
+``ctl.job_start`` clears the job and drops any work in flight, so a job can be
+abandoned at any point.
+
+4. Verification
+===============
+
+The detect testbench drives the lane, transform and control interfaces and
+compares every record field with a model of the scaling of section 3, and the
+peak, second peak, floor and detection with a float64 search written from the
+interface specification. It runs with ``python3 dv/detect/run_detect_tests.py``,
+which builds under ``build/detect`` (``--build-dir`` to move it) and exits
+nonzero on any failure. The bound checkers aq_detect_chk and
+aq_spectrum_store_chk are compiled in, and the testbench has a cycle watchdog.
+
+Table 6 lists the scenarios at the reduced sizes 8 x 25 and 32 x 25. The full
+sizes run a random job, a peak at index N - 1 and a full window.
+
+.. table:: Table 6. Detect scenarios
+
+   ====================================  ====================================================
+   Scenario                              Check
+   ====================================  ====================================================
+   Random grids, 1 to 4 blocks           Float64 search within 10^-3
+   Peak at index 0 and N - 1             Second peak at distance E + 1, not E
+   Full window around the peak           Second peak is the 2E + 2-th value of its lane
+   Ties in a lane, across lanes, cells   Lowest cell, then lowest index
+   Tie after normalisation               Lower cell wins at equal power
+   All-zero grid                         zero_power, zero mantissas, no detection
+   Exponents rising, falling, far apart  Float64 search where the spread is small
+   done_sat, other kinds' done_sat       Saturation set, and not set
+   64 blocks of full scale               Accumulator saturation
+   Exponent held high and low            power_exp 127 with saturation, and -128
+   Ratio at the threshold                Detection just below and at the ratio
+   Abandoned jobs, back to back          Next job correct
+   Reset in mid-stream                   Ready in the first clock after it, next job correct
+   ====================================  ====================================================
+
+Table 7 gives the figures measured by ``dv/detect/run_detect_tests.py``. The
+errors are the largest relative differences between the record and the
+float64 search over the jobs compared.
+
+.. table:: Table 7. Detect figures
+
+   ===============================  =============  =============  ============  ============
+   Figure                           8 x 25         32 x 25        5,000         20,000
+   ===============================  =============  =============  ============  ============
+   Peak relative error              5.4e-6         2.7e-6         6.1e-8        7.6e-8
+   Floor relative error             1.7e-6         3.2e-6         1.2e-6        1.2e-6
+   Peak-to-floor error (dB)         2.3e-5         1.4e-5         5.1e-6        4.9e-6
+   job_finish to result_valid       53 clocks      42 clocks      53 clocks     42 clocks
+   xf.done to ctl.ready, at most    17 clocks      12 clocks      17 clocks     12 clocks
+   ===============================  =============  =============  ============  ============
+
+The spectrum store has no testbench of its own, and no committed test
+exercises it yet. Timing at 600 MHz has not been measured for either unit.
