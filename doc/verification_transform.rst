@@ -1,0 +1,216 @@
+========================
+Transform verification
+========================
+
+1. Testbench
+============
+
+The transform has a testbench of its own, ``tb_transform``
+(``dv/transform/tb_transform.sv``). It instantiates ``aq_transform`` at one
+size per build, set by the parameters ``N1`` and ``R5_DIGITS``, and connects
+it through ``aq_xform_ctl_if`` and two ``aq_lane_if`` instances. Verilator
+builds it with ``--timing`` and ``--assert``, with ``--x-assign unique`` and
+``--x-initial unique``, and every run starts from a random state
+(``+verilator+rand+reset+2``). The design's own bound checkers are compiled
+in.
+
+The script ``dv/transform/run_transform_tests.py`` writes a job file for each
+run, builds the size it needs once, runs the simulation and checks the result
+file against the reference model ``dv/model/aq_xf_ref.py``. It prints its
+figures as ``FIGURE:`` lines and exits with a nonzero status on any failure,
+including a missing or short result file, a missing pass line, a build error
+or a wall-clock time-out.
+
+1.1 Driver
+----------
+
+A job gives the first-pass shift ``in_shift``, the input exponent ``in_exp``,
+a bubble rate, a largest bubble length, a start delay, a seed, an optional
+reset and the N input points. The driver pulses ``start`` in the first cycle in which ``ready`` is
+high and the start delay has passed. With a zero delay, transforms therefore
+run back to back. It then sends N/5 beats with ``index`` 0 to N/5 - 1 in
+order, lane j of beat n0 holding x[n0 + j N/5]. The first beat comes in the
+cycle after ``start`` at the earliest. Bubbles are inserted before any beat,
+the first included, in bursts of 1 to the largest bubble length. Inputs that
+are not qualified by ``start`` or ``valid`` carry random values, so that the
+design is seen to ignore them.
+
+A job can also end in a reset of four cycles, applied after a given number of
+input beats, a given number of cycles after the last input beat, or a given
+number of output beats. The reset closes the transform without a result, and
+the next job starts when ``ready`` is high again.
+
+1.2 Monitor
+-----------
+
+The monitor samples the interfaces on every rising clock edge. Table 1 lists
+its checks. A failed check is printed with its cycle, and the run stops after
+20 failures.
+
+.. table:: Table 1. Monitor checks
+
+   ===========================  ===============================================================
+   Item                         Check
+   ===========================  ===============================================================
+   Ready after reset            ``ready`` is high in the first cycle after ``rst_n`` is released
+   Output beats                 Only while a transform is open, ``index`` below N/5, each index
+                                exactly once per transform, in any order
+   ``done``                     One-cycle pulse in the cycle after the last output beat, never
+                                outside a transform
+   ``out_exp``                  Taken at the first output beat and unchanged until the first
+                                output beat of the next transform
+   ``done_sat``                 Taken at ``done`` and unchanged until the next ``start``
+   ``ready`` after ``done``     High in the cycle after ``done``
+   Watchdog                     The run fails after 4 N + 1,000 cycles without a start, an
+                                input beat, an output beat or ``done`` while a transform is
+                                open or the driver waits for ``ready``
+   ===========================  ===============================================================
+
+For every transform the result file holds ``out_exp``, ``done_sat``, the
+cycles of the start, of the first and last input beats, of the first and last
+output beats and of ``done``, the beat counts, a flag for a transform closed
+by a reset, and the N output points in frequency order. The
+transform time is counted from the first input beat to the last output beat,
+both included.
+
+2. Reference model
+==================
+
+The reference is NumPy's float64 FFT of the true input, X = fft(x 2^in_exp),
+which has the sign convention and the missing scaling of the transform. The
+hardware result is X_hw = out 2^out_exp. The error figure is taken over all N
+bins of one transform::
+
+   SQNR = 10 log10( sum |X|^2 / sum |X - X_hw|^2 )
+
+All vectors are drawn from fixed seeds.
+Table 2 lists the vector kinds.
+
+.. table:: Table 2. Vector kinds
+
+   =================  ==========================================================================
+   Kind               Content
+   =================  ==========================================================================
+   Uniform            I and Q uniform integers over the whole 20-bit range, -2^19 to 2^19 - 1
+   Gaussian           I and Q normal with sigma = 2^19 / 5, rounded and clipped to 20 bits. A
+                      component clips with probability 5.7e-7, about once in 170 vectors of
+                      5,000 points. The clipped vector is the reference input.
+   Corner tone        Every component at -2^19 or 2^19 - 1, set by the signs of cos and sin of a
+                      tone at one bin
+   Impulse            One nonzero point
+   Constant           The same point everywhere
+   =================  ==========================================================================
+
+Full-scale input uses ``in_shift`` = 3, because the first radix-5 pass can
+grow a component by up to 5 sqrt(2), which is less than 2^3. All vectors use
+``in_exp`` = 0 except the exponent check of section 3.
+
+3. Tests
+========
+
+Each test is one argument of ``run_transform_tests.py``. Table 3 lists them.
+
+.. table:: Table 3. Transform tests
+
+   ===========  ======================  =======================================  ==========================================
+   Test         Size                    Vectors                                  Pass condition
+   ===========  ======================  =======================================  ==========================================
+   sqnr_5000    8 x 625                 100 uniform, 100 Gaussian, back to back  Every SQNR >= 70 dB, no saturation, every
+                                        with no bubbles                          transform <= 6,000 cycles
+   sqnr_20000   32 x 625                Same                                     Every SQNR >= 70 dB, no saturation, every
+                                                                                 transform <= 27,500 cycles
+   reduced      8 x 25, 8 x 125,        36 each, uniform and Gaussian, random    Every SQNR >= 70 dB, no saturation
+                32 x 25                 bubbles and start delays
+   corners      8 x 125, 8 x 625        Zero, impulses, constants, corner        Section 4
+                                        tones, full-scale random, clipping
+                                        shifts, input exponents
+   bubbles      8 x 625                 4 vectors, each without bubbles and      Every result equal bit for bit to the run
+                                        with 4 bubble patterns, gaps up to 200   without bubbles, SQNR >= 70 dB
+   reset        8 x 125, 8 x 625        10 resets in the input, the middle       Monitor checks after each reset, SQNR >= 70
+                                        passes and the output, each followed     dB and no saturation on every following
+                                        by a full transform                      transform
+   ===========  ======================  =======================================  ==========================================
+
+The 200 vectors of the SQNR tests are split over two simulations that run at
+the same time. Each simulation still runs its transforms back to back.
+
+4. Corner vectors
+=================
+
+The corner test runs the vectors of Table 4 at 8 x 125 and at 5,000 points.
+The exponent vectors run at 5,000 points only.
+
+.. table:: Table 4. Corner vectors
+
+   =========================  ==========================================  ==================================================
+   Vector                     ``in_shift``                                Expected
+   =========================  ==========================================  ==================================================
+   All zero                   3                                           Every output exactly zero, ``done_sat`` low
+   Impulse at 6 positions     3                                           SQNR >= 70 dB, every bin within 2^-10 of the
+                                                                          impulse magnitude, ``done_sat`` low
+   Impulse (300, -200)        -9                                          Same, with the first pass scaled up
+   Constant (3 values)        3                                           SQNR >= 70 dB, bin 0 within 2^-12, every other
+                                                                          bin below 2^-12 of bin 0, ``done_sat`` low
+   Corner tones (15)          3                                           SQNR >= 70 dB, ``done_sat`` low
+   Uniform and Gaussian (4)   3                                           SQNR >= 70 dB, ``done_sat`` low
+   Uniform                    0 and 1                                     ``done_sat`` high
+   Constant (-2^19, -2^19)    2                                           ``done_sat`` high, the first pass gives 5/4 of
+                                                                          full scale
+   Uniform, in_exp 5 and -7   3                                           Mantissas equal to ``in_exp`` = 0, ``out_exp``
+                                                                          larger by ``in_exp``
+   =========================  ==========================================  ==================================================
+
+An impulse or a constant puts the whole signal in one point, so the SQNR sum
+alone would let a few wrong bins pass. These vectors are also checked bin by
+bin. The tolerances are 128 to 512 times the resolution of a 20-bit result
+(2^-19 of full scale), which leaves room for the rounding of every pass and
+for the 18-bit constants, while a misplaced or wrongly rotated bin is off by
+the full magnitude.
+
+5. Results
+==========
+
+Table 5 gives the figures printed by ``make test`` (tests
+``transform_sqnr_5000``, ``transform_sqnr_20000``, ``transform_reduced``,
+``transform_corners``, ``transform_bubbles`` and ``transform_reset``).
+
+.. table:: Table 5. Measured figures
+
+   ============  ============================================  ==================  ==================
+   Test          Figure                                        Measured            Target
+   ============  ============================================  ==================  ==================
+   sqnr_5000     Worst SQNR, uniform                           89.95 dB            >= 70 dB
+   sqnr_5000     Worst SQNR, Gaussian                          88.75 dB            >= 70 dB
+   sqnr_5000     Cycles per transform, first input to last     5,361               <= 6,000
+                 output
+   sqnr_20000    Worst SQNR, uniform                           88.73 dB            >= 70 dB
+   sqnr_20000    Worst SQNR, Gaussian                          86.74 dB            >= 70 dB
+   sqnr_20000    Cycles per transform, first input to last     26,135              <= 27,500
+                 output
+   reduced       Worst SQNR at 8 x 25, 8 x 125, 32 x 25        92.81, 90.18,       >= 70 dB
+                                                               87.34 dB
+   corners       Worst SQNR at 8 x 125, 8 x 625                87.65, 81.23 dB     >= 70 dB
+   corners       Worst impulse bin error at 8 x 125, 8 x 625   7.1e-5, 8.1e-5      <= 2^-10
+   corners       Worst constant bin error at 8 x 125, 8 x 625  2.3e-6, 4.0e-6      <= 2^-12
+   bubbles       Runs equal to the run without bubbles         16 of 16            All
+   reset         Resets in input, middle passes and output     3, 4, 3 at each     None
+                                                               size
+   reset         Worst SQNR after reset at 8 x 125, 8 x 625    90.60, 89.90 dB     >= 70 dB
+   ============  ============================================  ==================  ==================
+
+Back to back, a new transform starts every 5,362 cycles at 5,000 points and
+every 26,136 cycles at 20,000 points.
+
+6. Running
+==========
+
+A single test is run from the repository root as follows::
+
+   python3 dv/transform/run_transform_tests.py sqnr_5000
+
+The argument ``all`` runs the six tests in turn. Builds are placed in
+``$AQ_BUILD/transform`` (``build/transform`` by default), one folder per size,
+and a size is rebuilt only when a source or the build command changes. The
+option ``--jobs`` sets how many simulations an SQNR test runs at once (2).
+When ``ccache`` is installed, the Verilator runtime is compiled once for all
+sizes.
