@@ -1,0 +1,173 @@
+#!/usr/bin/env python3
+# =============================================================================
+# run_tests.py  Parallel test runner for dv/testlist.txt
+# =============================================================================
+
+import argparse
+import concurrent.futures
+import fnmatch
+import os
+import re
+import subprocess
+import sys
+import threading
+import time
+from pathlib import Path
+
+REPO = Path(__file__).resolve().parent.parent
+NAME_PATTERN = re.compile(r"^[A-Za-z0-9_.-]+$")
+FIGURE_PREFIX = "FIGURE:"
+TAIL_LINES = 20
+
+
+# -----------------------------------------------------------------------------
+# Lists
+# -----------------------------------------------------------------------------
+def read_entries(path, what):
+    """Lines of NAME REST, with # comments and blank lines skipped."""
+    entries = {}
+    for number, raw in enumerate(path.read_text().splitlines(), 1):
+        line = raw.strip()
+        if not line or line.startswith("#"):
+            continue
+        parts = line.split(None, 1)
+        name = parts[0]
+        rest = parts[1].strip() if len(parts) > 1 else ""
+        if not NAME_PATTERN.match(name):
+            raise SystemExit("%s:%d: bad %s name %r" % (path, number, what, name))
+        if not rest:
+            raise SystemExit("%s:%d: %s %s has no %s" % (
+                path, number, what, name, "command" if what == "test" else "reason"))
+        if name in entries:
+            raise SystemExit("%s:%d: %s %s listed twice" % (path, number, what, name))
+        entries[name] = rest
+    return entries
+
+
+def select(tests, only, exclude):
+    chosen = []
+    for name in tests:
+        if only and not any(fnmatch.fnmatch(name, pattern) for pattern in only):
+            continue
+        if any(fnmatch.fnmatch(name, pattern) for pattern in exclude):
+            continue
+        chosen.append(name)
+    return chosen
+
+
+# -----------------------------------------------------------------------------
+# Running
+# -----------------------------------------------------------------------------
+def child_environment(build):
+    environment = dict(os.environ)
+    environment["AQ_BUILD"] = str(build)
+    environment["TMPDIR"] = "/tmp"
+    # Tests that call make start a make of their own, outside any jobserver
+    for key in ("MAKEFLAGS", "MFLAGS", "MAKELEVEL", "MAKEOVERRIDES"):
+        environment.pop(key, None)
+    return environment
+
+
+def run_one(name, command, log_path, environment, timeout):
+    started = time.monotonic()
+    with open(log_path, "w") as log:
+        log.write("$ %s\n" % command)
+        log.flush()
+        try:
+            process = subprocess.run(["bash", "-c", command], cwd=REPO, env=environment,
+                                     stdin=subprocess.DEVNULL, stdout=log,
+                                     stderr=subprocess.STDOUT, timeout=timeout)
+            code = process.returncode
+            note = "" if code == 0 else "exit %d" % code
+        except subprocess.TimeoutExpired:
+            code = None
+            note = "timed out after %d s" % timeout
+    elapsed = time.monotonic() - started
+    text = log_path.read_text(errors="replace").splitlines()
+    figures = [line.strip() for line in text if line.strip().startswith(FIGURE_PREFIX)]
+    return name, code == 0, note, elapsed, figures, text[-TAIL_LINES:]
+
+
+def main():
+    default_jobs = min(os.cpu_count() or 1, 4)
+    parser = argparse.ArgumentParser(description="Run the tests of dv/testlist.txt")
+    parser.add_argument("-j", "--jobs", type=int, default=default_jobs,
+                        help="tests run at once (default %d)" % default_jobs)
+    parser.add_argument("--only", action="append", default=[], metavar="PATTERN",
+                        help="run tests whose name matches this glob (repeatable)")
+    parser.add_argument("--exclude", action="append", default=[], metavar="PATTERN",
+                        help="skip tests whose name matches this glob (repeatable)")
+    parser.add_argument("--build", default=os.environ.get("AQ_BUILD", "build"),
+                        help="build folder (default $AQ_BUILD or build)")
+    parser.add_argument("--timeout", type=int, default=3600,
+                        help="seconds before a test counts as failed (default 3600)")
+    parser.add_argument("--testlist", default=str(REPO / "dv" / "testlist.txt"))
+    parser.add_argument("--known", default=str(REPO / "dv" / "known_failures.txt"))
+    args = parser.parse_args()
+
+    tests = read_entries(Path(args.testlist), "test")
+    known_path = Path(args.known)
+    known = read_entries(known_path, "known failure") if known_path.exists() else {}
+    stale = sorted(set(known) - set(tests))
+    if stale:
+        raise SystemExit("%s names tests that are not in the test list: %s" % (
+            known_path, ", ".join(stale)))
+
+    chosen = select(tests, args.only, args.exclude)
+    build = Path(args.build)
+    log_folder = (build if build.is_absolute() else REPO / build) / "tests"
+    log_folder.mkdir(parents=True, exist_ok=True)
+    environment = child_environment(build)
+
+    print("running %d tests, %d at a time, logs in %s" % (
+        len(chosen), args.jobs, os.path.relpath(log_folder, REPO)), flush=True)
+    if not chosen:
+        print("no test matches the selection")
+
+    results = {}
+    lock = threading.Lock()
+    with concurrent.futures.ThreadPoolExecutor(max_workers=max(args.jobs, 1)) as pool:
+        futures = [pool.submit(run_one, name, tests[name], log_folder / (name + ".log"),
+                               environment, args.timeout) for name in chosen]
+        for future in concurrent.futures.as_completed(futures):
+            name, passed, note, elapsed, figures, tail = future.result()
+            if name in known:
+                status = "XPASS" if passed else "XFAIL"
+            else:
+                status = "PASS" if passed else "FAIL"
+            results[name] = status
+            with lock:
+                line = "%-5s %-28s %7.1f s" % (status, name, elapsed)
+                if note:
+                    line += "  (%s)" % note
+                if status == "XFAIL":
+                    line += "  known: %s" % known[name]
+                print(line)
+                for figure in figures:
+                    print("      %s" % figure)
+                if status == "FAIL":
+                    print("      log %s, last lines:" % os.path.relpath(
+                        log_folder / (name + ".log"), REPO))
+                    for text in tail:
+                        print("      | %s" % text)
+                sys.stdout.flush()
+
+    passed = sum(1 for status in results.values() if status in ("PASS", "XPASS"))
+    failed = sorted(name for name, status in results.items() if status == "FAIL")
+    xfailed = sorted(name for name, status in results.items() if status == "XFAIL")
+    xpassed = sorted(name for name, status in results.items() if status == "XPASS")
+
+    if xpassed:
+        print("XPASS %d (now passing, remove from %s): %s" % (
+            len(xpassed), os.path.relpath(known_path, REPO), ", ".join(xpassed)))
+    if failed:
+        print("FAIL %d: %s" % (len(failed), ", ".join(failed)))
+    print("XFAIL %d%s" % (len(xfailed), (": " + ", ".join(xfailed)) if xfailed else ""))
+    if not results:
+        print("no test ran")
+    print("%d passed, %d failed" % (passed, len(failed)))
+    sys.exit(1 if failed or not results else 0)
+
+
+if __name__ == "__main__":
+    main()

@@ -1,0 +1,2 @@
+-f rtl/aq_rtl.f
+-GWIDEBAND=1
