@@ -49,6 +49,7 @@ lint:
 build: $(OBJ)/Vaq_xf_kernels_tb
 
 $(OBJ)/Vaq_xf_kernels_tb: $(RTL) $(TB)
+	mkdir -p $(OBJ)
 	$(VERILATOR) --binary --timing --assert -Wall -j 2 --build-jobs 2 \
 	  --top-module aq_xf_kernels_tb -Mdir $(OBJ) $(RTL) $(TB)
 
