@@ -1,0 +1,291 @@
+# =============================================================================
+# aq_top_check.py  Simulation log, record and transform checks
+# =============================================================================
+
+import re
+
+import numpy as np
+
+# -----------------------------------------------------------------------------
+# Transform accuracy
+# -----------------------------------------------------------------------------
+# Every transform at the top level takes code, data or correlation input. An
+# error vector 50 dB below the signal changes the power of a bin that holds
+# the whole signal energy by at most 2 x 10^(-50/20) = 0.63 % (0.03 dB), a
+# third of the 0.1 dB record tolerance, and leaves 20 dB below the 70 dB
+# full-scale target for inputs that use only part of the 20-bit range.
+XF_SQNR_MIN_DB = 50.0
+XF_SCREEN = 64
+XF_MATCH = 0.999
+
+TAG_START = 0x58460001
+TAG_IN = 0x58460002
+TAG_OUT = 0x58460003
+TAG_DONE = 0x58460004
+TAG_ABANDON = 0x58460005
+
+
+def sqnr_db(expected, seen):
+    signal = float(np.sum(np.abs(expected) ** 2))
+    noise = float(np.sum(np.abs(expected - seen) ** 2))
+    if noise == 0.0:
+        return float("inf")
+    if signal == 0.0:
+        return float("-inf")
+    return 10.0 * np.log10(signal / noise)
+
+
+def _group(rows):
+    if len(rows) == 0:
+        return {}
+    if np.any(np.diff(rows[:, 1]) < 0):
+        rows = rows[np.argsort(rows[:, 1], kind="stable")]
+    keys, first = np.unique(rows[:, 1], return_index=True)
+    bounds = list(first[1:]) + [len(rows)]
+    return {int(k): rows[a:b] for k, a, b in zip(keys, first, bounds)}
+
+
+def _assemble(rows, count):
+    points = np.zeros(count * 5, dtype=np.complex128)
+    index = rows[:, 2].astype(np.int64)
+    for lane in range(5):
+        points[index + lane * count] = rows[:, 3 + lane] + 1j * rows[:, 8 + lane]
+    return points
+
+
+class Candidates:
+    # Known code and data inputs, used only to name each transform's kind
+    def __init__(self):
+        self.names = []
+        self.vectors = []
+        self.heads = {}
+
+    def add(self, name, vector):
+        vector = np.asarray(vector, dtype=np.complex128)
+        norm = np.linalg.norm(vector)
+        if norm > 0.0:
+            self.names.append(name)
+            self.vectors.append(vector / norm)
+            self.heads = {}
+
+    def classify(self, x):
+        norm = np.linalg.norm(x)
+        if norm == 0.0 or not self.vectors:
+            return None
+        size = len(x)
+        if size not in self.heads:
+            vectors = [v for v in self.vectors if len(v) == size]
+            names = [n for n, v in zip(self.names, self.vectors) if len(v) == size]
+            heads = np.array([v[:XF_SCREEN] for v in vectors]) if vectors else None
+            self.heads[size] = (heads, names, vectors)
+        heads, names, vectors = self.heads[size]
+        if not vectors:
+            return None
+        head = x[:XF_SCREEN]
+        head_norm = np.linalg.norm(head)
+        if head_norm == 0.0:
+            order = range(len(vectors))
+        else:
+            scores = np.abs(np.conj(heads) @ head) / head_norm
+            order = np.argsort(-scores)[:6]
+        for k in order:
+            if abs(np.vdot(vectors[k], x)) / norm > XF_MATCH:
+                return names[k]
+        return None
+
+
+class TransformReport:
+    def __init__(self):
+        self.count = 0
+        self.abandoned = 0
+        self.kinds = {}
+        self.worst = {}
+        self.failures = []
+        self.saturated = []
+        self.protocol = []
+        self.cycles = []
+
+    def summary(self):
+        parts = []
+        for kind in sorted(self.kinds):
+            parts.append("%s %d (worst %.1f dB)" % (kind, self.kinds[kind], self.worst[kind]))
+        return ", ".join(parts) if parts else "none"
+
+
+def check_transforms(path, candidates):
+    report = TransformReport()
+    try:
+        raw = np.fromfile(path, dtype="<i4")
+    except OSError as error:
+        report.protocol.append("transform dump unreadable: %s" % error)
+        return report
+    if raw.size % 13:
+        report.protocol.append("transform dump is truncated")
+        raw = raw[:raw.size - raw.size % 13]
+    rows = raw.reshape(-1, 13)
+    tags = rows[:, 0]
+    starts = {int(r[1]): r for r in rows[tags == TAG_START]}
+    dones = {int(r[1]): r for r in rows[tags == TAG_DONE]}
+    ins = _group(rows[tags == TAG_IN])
+    outs = _group(rows[tags == TAG_OUT])
+    abandoned = set(int(s) for s in rows[tags == TAG_ABANDON][:, 1])
+    report.abandoned = len(abandoned)
+
+    for seq in sorted(dones):
+        if seq in abandoned or seq not in starts:
+            continue
+        start = starts[seq]
+        done = dones[seq]
+        in_rows = ins.get(seq)
+        out_rows = outs.get(seq)
+        if in_rows is None or out_rows is None or len(in_rows) != len(out_rows):
+            report.protocol.append("transform %d has %s input and %s output beats" % (
+                seq, 0 if in_rows is None else len(in_rows),
+                0 if out_rows is None else len(out_rows)))
+            continue
+        count = len(in_rows)
+        x = _assemble(in_rows, count)
+        spectrum = _assemble(out_rows, count)
+        in_exp = int(start[5])
+        out_exp = int(done[4])
+        expected = np.fft.fft(x * 2.0 ** in_exp)
+        seen = spectrum * 2.0 ** out_exp
+        quality = sqnr_db(expected, seen)
+        label = candidates.classify(x) if candidates is not None else None
+        kind = "correlation" if label is None else label.split(":")[0]
+        report.count += 1
+        report.kinds[kind] = report.kinds.get(kind, 0) + 1
+        report.worst[kind] = min(report.worst.get(kind, float("inf")), quality)
+        cycles = (int(done[2]) & 0xFFFFFFFF) - (int(start[2]) & 0xFFFFFFFF)
+        report.cycles.append(cycles)
+        if done[5]:
+            report.saturated.append((seq, kind))
+        if not quality >= XF_SQNR_MIN_DB:
+            report.failures.append("transform %d (%s, %d points) SQNR %.1f dB below %.0f dB" % (
+                seq, kind, 5 * count, quality, XF_SQNR_MIN_DB))
+    return report
+
+
+# -----------------------------------------------------------------------------
+# Simulation log
+# -----------------------------------------------------------------------------
+class WriteBurst:
+    def __init__(self, fields):
+        self.accepted = int(fields[1])
+        self.cycle = int(fields[2])
+        self.addr = int(fields[3], 16)
+        self.beats = int(fields[4])
+        self.resp = int(fields[5])
+        self.data = [int(f, 16) for f in fields[6:]]
+        self.response_cycle = None
+
+
+class SimLog:
+    def __init__(self, path):
+        self.errors = []
+        self.reads = []
+        self.writes = []
+        self.responses = []
+        self.marks = {}
+        self.logged_reads = []
+        self.polls = []
+        self.irq = []
+        self.resets = []
+        self.fe_resets = []
+        self.concurrent = []
+        self.xf_progress = []
+        self.done = None
+        self.unparsed = []
+        with open(path, errors="replace") as handle:
+            for line in handle:
+                self._parse(line.rstrip("\n"))
+        for burst in self.writes:
+            for response in self.responses:
+                if response[1] == burst.addr and response[0] >= burst.cycle \
+                        and response[3] is None:
+                    burst.response_cycle = response[0]
+                    response[3] = burst
+                    break
+
+    def _parse(self, line):
+        fields = line.split()
+        if not fields:
+            return
+        kind = fields[0]
+        if kind == "ERROR":
+            self.errors.append(line)
+        elif kind == "AR":
+            self.reads.append((int(fields[1]), int(fields[2], 16), int(fields[3])))
+        elif kind == "RB":
+            pass
+        elif kind == "AW":
+            pass
+        elif kind == "W":
+            self.writes.append(WriteBurst(fields))
+        elif kind == "B":
+            self.responses.append([int(fields[1]), int(fields[2], 16), int(fields[3]), None])
+        elif kind == "MARK":
+            self.marks[int(fields[1])] = int(fields[2])
+        elif kind == "RDL":
+            self.logged_reads.append((int(fields[1]), int(fields[2], 16), int(fields[3], 16),
+                                      int(fields[4]), int(fields[5])))
+        elif kind == "POLLED":
+            self.polls.append((int(fields[1]), int(fields[2], 16), int(fields[3], 16)))
+        elif kind == "IRQ":
+            self.irq.append((int(fields[1]), int(fields[2])))
+        elif kind == "RST":
+            self.resets.append((int(fields[1]), int(fields[2])))
+        elif kind == "FERST":
+            self.fe_resets.append((int(fields[1]), int(fields[2])))
+        elif kind == "WRRD":
+            self.concurrent.append((int(fields[1]), int(fields[2], 16), int(fields[3]),
+                                    int(fields[4]), int(fields[5], 16)))
+        elif kind == "XF":
+            self.xf_progress.append((int(fields[1]), int(fields[2])))
+        elif kind == "DONE":
+            self.done = (int(fields[1]), int(fields[2]), int(fields[3]))
+        elif kind in ("C", "FESENT", "SPUN", "RSTBEAT", "XFRESET"):
+            pass
+        else:
+            self.unparsed.append(line)
+
+    def reset_cycles(self):
+        # Cycles at which rst_n was asserted after the start of the run
+        return [c for c, level in self.resets if level == 0]
+
+    def read_values(self, addr):
+        return [value for _, a, value, resp, aborted in self.logged_reads
+                if a == addr and not aborted]
+
+
+# -----------------------------------------------------------------------------
+# Stdout of the simulator
+# -----------------------------------------------------------------------------
+DONE_LINE = re.compile(r"TB_DONE errors=(\d+) cycles=(\d+)")
+
+
+def parse_stdout(text):
+    errors = [line for line in text.splitlines() if line.startswith("TB_ERROR")]
+    match = DONE_LINE.search(text)
+    if match is None:
+        return errors, None, None
+    return errors, int(match.group(1)), int(match.group(2))
+
+
+# -----------------------------------------------------------------------------
+# Dump writer, for the checker's own test
+# -----------------------------------------------------------------------------
+def write_dump(path, transforms):
+    # transforms: (in_exp, x, out_exp, spectrum, saturated) with integer I and Q
+    rows = []
+    for seq, (in_exp, x, out_exp, spectrum, saturated) in enumerate(transforms):
+        count = len(x) // 5
+        rows.append([TAG_START, seq, 0, 0, 0, in_exp] + [0] * 7)
+        for kind, values in ((TAG_IN, x), (TAG_OUT, spectrum)):
+            for index in range(count):
+                lanes = [values[index + lane * count] for lane in range(5)]
+                rows.append([kind, seq, index] + [int(np.real(v)) for v in lanes]
+                            + [int(np.imag(v)) for v in lanes])
+        rows.append([TAG_DONE, seq, 5000, 0, out_exp, int(saturated), count, count, out_exp]
+                    + [0] * 4)
+    np.array(rows, dtype=np.int64).astype("<i4").tofile(path)
