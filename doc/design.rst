@@ -1,6 +1,6 @@
-=========================
+==========================
 Anticosti-ACQ design notes
-=========================
+==========================
 
 1. Engine
 =========
@@ -13,7 +13,7 @@ nearly every cycle, and the cycle budget of a job follows from the pass
 schedule of the transform.
 
 The correlation of a block with the code is computed as a forward DFT of the
-conjugated product, because |IDFT(Y)| = |DFT(Y*)| / N and only power is
+conjugated product, because ``|IDFT(Y)| = |DFT(Y*)| / N`` and only power is
 used. One forward-only datapath therefore serves both directions.
 
 2. Clocks and units

@@ -190,7 +190,7 @@ k_c = floor(c / 2) - 10 bins, one bin being 1 kHz.
 ---------------------
 
 For block b (epoch START_EPOCH + b) and sample n from 0 to N - 1 of the
-block, let s_b[n] be the sample (real in narrowband, I + jQ in wideband) and
+block, let s_b[n] be the sample (real in narrowband, I + jQ in wideband) and ::
 
   x_b[n] = s_b[n] exp(-j 2 pi ((CENTRE_FREQ + F_off) n mod 2^32) / 2^32),
 
@@ -198,7 +198,7 @@ with F_off negative for even cells. The code replica is
 c[n] = chip[floor(n R / 2^32) mod L] as +1 or -1, with the code rate word
 R = round(L / N x 2^32), which is 878,750,309 narrowband and 2,196,875,772
 wideband. With X_b and C the N-point DFTs of x_b and c, the power of cell c
-at code phase tau is
+at code phase tau is ::
 
   P_c[tau] = sum over b of | sum over m of conj(X_b[(m + k_c) mod N]) C[m] exp(-j 2 pi m tau / N) |^2,
 

@@ -1,0 +1,127 @@
+# Anticosti-ACQ
+
+Anticosti-ACQ is an FFT-based GNSS acquisition engine in SystemVerilog. A job
+searches every code phase of one-millisecond blocks over 42 Doppler cells
+(plus and minus 10 kHz at 500 Hz spacing), integrates power noncoherently over
+up to T blocks, and writes one result record over AXI4. The transform runs at
+the native block length, 5,000 points (narrowband build, 8 x 625) or 20,000
+points (wideband build, 32 x 625), as a Good-Thomas transform of radix-5 and
+power-of-two Winograd passes in block floating point.
+
+## Block diagram
+
+```
+              fe_clk                              clk (600 MHz)
+  fe_data ──► packer ──► async FIFO ──► snapshot writer ──► snapshot RAM
+                                         (epochs, pins)      40,000 x 64
+                                                                 │
+                                                                 ▼
+  AXI4-Lite ──► aq_host ◄── jobs ──── aq_sequencer ───►  aq_replica (carrier and code NCOs)
+  AXI4     ◄──► (regs, fetch,  records ─►   │                    │ lanes
+  irq      ◄──   record ring)               │                    ▼
+                                            ├────────────► lane mux ──► aq_transform ──► lanes
+                                            │                 ▲        (R5, P8/P16+P2,    │
+                                            │                 │         5 banks, BFP)     │
+                                            ├──────────► aq_spectrum_store ◄──────────────┤
+                                            │            (slots, code, conj multiply)     │
+                                            └──────────► aq_detect ◄──────────────────────┘
+                                                         (power, accumulate, top-K, floor)
+```
+
+## Features
+
+- Two builds from one RTL, selected by the `aq_top` parameter `WIDEBAND`:
+  2-bit real low-IF samples at 5 Msps with 1,023-chip codes, or 4-bit complex
+  samples at 20 Msps with 10,230-chip codes.
+- Exact circular correlation at the native length, with no padding or
+  resampling.
+- Banked transform: five points per clock in radix-5 passes and four per clock
+  in power-of-two passes, with no bank conflicts, 20-bit working data, a shift
+  per pass chosen from the previous pass's maximum, convergent rounding and a
+  sticky saturation flag.
+- Spectrum store of 16 (narrowband) or 4 (wideband) slots with slot tags, so
+  that later jobs on the same blocks skip their data transforms.
+- Detection with exponent-aligned accumulation, systolic top-K lists, the
+  exact second peak outside one chip, a noise floor and a programmed
+  peak-to-floor ratio.
+- Host interface of AXI4-Lite registers, a level interrupt, descriptor and
+  result rings in system memory, and a 64-bit AXI4 manager.
+- Snapshot capture in stop, continuous and one-shot modes, with epoch pinning
+  so that a running job never reads a block that changes under it.
+
+The integration limit of the wideband build is 15 blocks, because the 2.56-Mbit
+snapshot holds 16 wideband blocks and one of them is always being written. A
+wideband descriptor with T above 15 gets a BAD_DESCRIPTOR record.
+
+The interface specification is `doc/interface.rst`, and the register header is
+`sw/aq_regs.h`.
+
+## Repository
+
+| Folder | Contents |
+| --- | --- |
+| `rtl/` | RTL, file lists `aq_rtl.f`, `aq_nb.f`, `aq_wb.f`, lint waivers |
+| `dv/` | Testbenches, reference models, proofs, test list, checker list |
+| `doc/` | Interface specification, design notes, unit datasheets, verification, design review |
+| `syn/` | Synthesis configuration and constraints for the OpenROAD flow on ASAP7 |
+| `scripts/` | Table generators and short wrappers around the tools |
+| `sw/` | Register header |
+
+## Build and test
+
+The test command is
+
+```
+make ci
+```
+
+It runs lint (Verilator `-Wall` and slang on both builds), elaboration
+(Yosys with `read_slang`, no latch, loop, undriven or multiply driven net), and
+every test of `dv/testlist.txt`, and it ends with the line `N passed, N
+failed`. `.ci/run` checks and installs the tools and then calls `make ci`.
+`make lint`, `make elab` and `make test` run the parts.
+
+Tools: Verilator 5.052, slang, Yosys with `read_slang`, SymbiYosys with Yices,
+Icarus Verilog, Python 3 with NumPy, GNU make and g++.
+
+## Measured results
+
+Each figure names the test of `make test` that measured it.
+
+| Figure | Measured | Target | Test |
+| --- | --- | --- | --- |
+| Transform SQNR, 5,000 points, worst of 200 vectors | 88.75 dB | at least 70 dB | `transform_sqnr_5000` |
+| Transform SQNR, 20,000 points, worst of 200 vectors | 86.74 dB | at least 70 dB | `transform_sqnr_20000` |
+| Cycles per 5,000-point transform | 5,361 | at most 6,000 | `transform_sqnr_5000` |
+| Cycles per 20,000-point transform | 26,135 | at most 27,500 | `transform_sqnr_20000` |
+| Search cycles per code per block, narrowband, T = 1 / 8 / 16 / 17 | 242,451 / 237,296 / 236,926 / 239,432 | at most 280,000 | `top_nb_speed` |
+| Search cycles per code per block, narrowband, T = 64 | 258,179 | at most 280,000 | `top_nb_speed` |
+| Peak-cell agreement with the float64 model, 200 scenarios at 40 dB-Hz | 99.00 % | at least 99 % | `top_nb_sweep` |
+| Worst peak-to-floor ratio error in the same sweep | 0.0122 dB | at most 0.1 dB | `top_nb_sweep` |
+| Bank-conflict freedom of every pass type, 8 x 25, 8 x 125, 32 x 25 | proved, k-induction | proof | `formal_transform` |
+| Ordered, exactly-once job records (job intake unit, abstract neighbours) | proved, k-induction | proof | `formal_sequencer` |
+
+The 200-scenario sweep agrees on exactly 99 % of trials. Its two misses are
+near-ties within 0.02 dB and are printed as a list by the test.
+
+## Known issues
+
+Each line is a failing test, a missed target or a feature not yet built.
+
+- `zero_constant`, `wb_zero_constant` (failing, listed in
+  `dv/top/known_issues.txt`): correlation transforms of constant input reach
+  only 26.5 dB (narrowband) and 34.7 dB (wideband) SQNR, because their input
+  uses 11 of the 20 bits and the first pass still shifts right by 2. PEAK is
+  0.12 dB above the model. The all-zero cases pass.
+- `clip_reuse` (failing): a full-scale constant input does not make any data
+  transform clip, so reuse of a clipped spectrum is not exercised from the
+  ports. The sticky saturation bit per slot exists in the RTL but is not
+  covered by a top-level test.
+- `capture_modes` (failing): the capture checker assertion `pin_respected`
+  fires while a job waits for blocks in continuous capture.
+- `reset_frontend` (failing): six samples presented right after `fe_rst_n` ends
+  are not taken, so the code phase after the reset is off by six samples. The
+  specification does not yet state the restart latency after a front-end
+  reset.
+- The place-and-route flow (`make pnr`), gate-level simulation and the
+  coverage and mutation figures are not yet part of `make ci`.
