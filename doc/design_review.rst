@@ -53,7 +53,7 @@ state of each covering test is in the README.
         capture halts, then resumes tens of milliseconds later. A later job             earlier epochs are not resident. Narrowband restarts at a
         integrates across the gap, or epochs that were never written pass               multiple of four.
         the range check, and the record says OK.
-   15   Narrowband. A job leaves spectra of epochs 102 and 103 in the         high      Every restart invalidates every slot tag for later jobs. A tag      none yet, the case is not in a committed test
+   15   Narrowband. A job leaves spectra of epochs 102 and 103 in the         high      Every restart invalidates every slot tag for later jobs. A tag      ``tag_gap``
         slots, a front-end reset follows, and a second job on 102 to 105                hit that remains makes its block available, even after the block
         mixes tag hits from before the gap with new blocks after it.                    has left the snapshot ring.
    16   Wideband, continuous capture, newest epoch 14, a T = 15 job on 0 to   high      When a job pins its blocks, a block in progress whose completion    ``wb_t15`` in ``top_wb``

@@ -1841,6 +1841,74 @@ def test_residency(ctx, wideband=False):
     return outcome
 
 
+def test_tag_gap(ctx):
+    outcome = Outcome("tag_gap")
+    case = new_case(ctx, "tag_gap")
+    host = case.host
+    build = case.build
+    n = build.points
+    values, intermediate = periodic_values(build, 181, 7)
+    centre = scenario.centre_word(build, intermediate=intermediate)
+    host.setup(irq_enable=IRQ_CAPTURE_GAP)
+    code = host.code(14)
+    file = host.add_samples(values)
+
+    # Spectra of epochs 2 and 3 stored by a first job
+    host.start_capture(CAP_CONTINUOUS)
+    host.fe_wait(host.play(file, 0, 4 * n + n // 3))
+    host.read(NEWEST_EPOCH, 3)
+    host.read(OLDEST_EPOCH, 0)
+    host.read(IRQ_STATUS, 0, IRQ_CAPTURE_GAP | IRQ_CAPTURE_OVERFLOW)
+    for epoch in range(4):
+        host.epochs[epoch] = values[:n]
+    host.submit(host.descriptor(2, 2, code, centre=centre), label="stores epochs 2 and 3")
+    host.wait_records(job_budget(build, 2))
+    host.cmd("IRQ", 0)
+
+    # Front-end reset in the middle of epoch 4
+    # The front end stays idle for a while after the reset, so the first sample
+    # taken is the first one played whatever the engine's start-up latency.
+    host.cmd("FERST", 24, 1)
+    host.fe_wait(20000)
+    host.wait(host.settle_cycles())
+
+    # The restart epoch is 4 or 8, and epochs 8 and 9 are complete either way
+    host.fe_wait(host.play(file, 0, 6 * n + n // 2))
+    host.read(IRQ_STATUS, IRQ_CAPTURE_GAP, IRQ_CAPTURE_GAP)
+    host.cmd("IRQ", 1)
+    host.write(IRQ_STATUS, IRQ_CAPTURE_GAP)
+    host.read(STATUS, CAPTURE_RUNNING | EPOCH_VALID, CAPTURE_RUNNING | EPOCH_VALID)
+    host.log_read(OLDEST_EPOCH)
+    host.log_read(NEWEST_EPOCH)
+    for epoch in (8, 9):
+        host.epochs[epoch] = values[:n]
+    host.submit([host.descriptor(2, 4, code, centre=centre),
+                 host.descriptor(8, 2, code, centre=centre)],
+                status=[model.DATA_UNAVAILABLE, None],
+                label=["same centre across the gap", "epochs after the gap"])
+    host.wait_records(job_budget(build, 2))
+    host.read(IRQ_STATUS, 0, IRQ_CAPTURE_GAP | IRQ_CAPTURE_OVERFLOW | IRQ_OVERRUN)
+    case.run(outcome)
+    if case.log is None:
+        return outcome
+    case.check_records(outcome)
+
+    # Restart window seen after the gap
+    oldest = case.log.read_values(OLDEST_EPOCH)
+    newest = case.log.read_values(NEWEST_EPOCH)
+    if len(oldest) != 1 or len(newest) != 1:
+        outcome.fail("OLDEST_EPOCH and NEWEST_EPOCH not read once each after the gap")
+    else:
+        outcome.note("tag_gap: OLDEST_EPOCH %d, NEWEST_EPOCH %d after the gap" % (oldest[0],
+                                                                                  newest[0]))
+        if oldest[0] not in (4, 8):
+            outcome.fail("OLDEST_EPOCH %d after the gap, expected the restart epoch 4 or 8"
+                         % oldest[0])
+        if not (oldest[0] <= 8 and newest[0] >= 9):
+            outcome.fail("epochs 8 and 9 outside the window %d to %d" % (oldest[0], newest[0]))
+    return outcome
+
+
 # -----------------------------------------------------------------------------
 # Test table
 # -----------------------------------------------------------------------------
@@ -1864,6 +1932,7 @@ TESTS = [
     ("reset_frontend", test_reset_frontend, False, "fe_rst_n mid-capture and mid-job"),
     ("capture_modes", test_capture_modes, False, "one-shot, continuous, stop, waiting job"),
     ("residency", test_residency, False, "ring wrap, OLDEST_EPOCH and one older, overrun"),
+    ("tag_gap", test_tag_gap, False, "stored spectra dropped by a front-end reset"),
     ("speed", test_speed, False, "search cycles per block at T = 1, 8, 16, 17"),
     ("speed_long", lambda ctx: test_speed(ctx, SPEED_BLOCKS_LONG, "speed_long"), True,
      "search cycles per block at T = 64"),
