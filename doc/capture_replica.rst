@@ -105,6 +105,11 @@ when its last word is written. The window then becomes [max(R, e - (D - 2)),
 e] for the newest complete block e and the restart epoch R. Table 3 lists
 what happens to the window.
 
+The window takes in a block in the clock after the decision on its last word,
+which is one clock before that word is presented to the RAM. A read cannot
+overtake the word, because the write holds the snapshot port in that clock
+and the RAM serves its requests in order.
+
 .. table:: Table 3. Window and event rules
 
    ===============================  ===========================  ===================================
@@ -294,12 +299,13 @@ check.
    Checker         Properties
    ==============  ====================================================================
    aq_capture_chk  Window span at most D - 2, opens on one block, ends step by at most
-                   one, idle while stopped. No write into the slot of a pinned block
-                   that was resident once the pin settled, and such a block never
-                   leaves the window except by a restart. Grant only on request, always
-                   when the port is free, never with a write. Read data exactly two
-                   clocks after a grant. Addresses below 40,000. Events one-hot and one
-                   clock long.
+                   one, idle while stopped. No RAM write into the slot of a pinned
+                   block that was resident, once the pin settled, in the clock the
+                   write was decided, and such a block never leaves the window except
+                   by a restart. A pin on a block not yet captured allows the writes
+                   that complete it. Grant only on request, always when the port is
+                   free, never with a write. Read data exactly two clocks after a
+                   grant. Addresses below 40,000. Events one-hot and one clock long.
    aq_replica_chk  Start only while ready and only for code or data. Beats only while
                    a command runs, indexes 0 to N/5 - 1 in order, all of them before
                    ready. Snapshot reads only for data commands, held until granted,

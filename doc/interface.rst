@@ -362,8 +362,13 @@ manager reset with it, and no transaction is left half done. Capture stays
 stopped until the host starts it again.
 
 A fe_rst_n reset alone drops the partial block and resets both sides of the
-sample FIFO, so no stale word crosses. If capture was running, it restarts at
-the next aligned block after the reset ends and CAPTURE_GAP is set. The clk
+sample FIFO, so no stale word crosses. If capture was running, it restarts
+after the reset ends and CAPTURE_GAP is set. The restart epoch is the epoch of
+the dropped partial block when that epoch is aligned, and the next aligned
+epoch otherwise. The first sample taken after the reset is the one at the
+eighth rising edge of fe_clk, counting the first edge that samples fe_rst_n
+high as edge 1, and the samples at the seven edges before it are dropped. This
+holds when the fe_clk period is at least four clk periods. The clk
 domain, the registers and a running job are otherwise unaffected, except as
 section 8 describes.
 

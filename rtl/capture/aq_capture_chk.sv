@@ -99,6 +99,8 @@ module aq_capture_chk
   logic [           31:0] pin_first_word;
   logic [           31:0] pin_last_word;
   logic                   pin_resident;
+  logic [            1:0] pin_resident_past;
+  logic                   pin_resident_at_write;
   logic                   pin_protected;
   logic [    EPOCH_W-1:0] pin_offset;
 
@@ -107,6 +109,15 @@ module aq_capture_chk
   assign pin_last_word  = ((32'(pin_slot) + 1) * POINTS - 1) >> WORD_SHIFT;
   assign pin_offset     = pin_epoch - oldest_epoch;
   assign pin_resident   = epoch_valid && pin_offset <= window_span;
+
+  // Judge each RAM write against the window of its decision clock, two clocks
+  // earlier. The window already holds a block while its last word is on the
+  // way to the RAM, and that write must not count as one into a resident block.
+  always_ff @(posedge clk) begin
+    pin_resident_past <= {pin_resident_past[0], pin_resident};
+  end
+
+  assign pin_resident_at_write = pin_resident_past[1];
 
   // A block that was resident once the pin settled stays protected for as
   // long as the pin holds, also across a restart that drops it from the window
@@ -119,7 +130,7 @@ module aq_capture_chk
       if (pin_age != '1) begin
         pin_age <= pin_age + 1'b1;
       end
-      if (int'(pin_age) >= PIN_SETTLE - 1 && pin_resident) begin
+      if (int'(pin_age) >= PIN_SETTLE - 1 && pin_resident_at_write) begin
         pin_protected <= 1'b1;
       end
     end
@@ -127,7 +138,7 @@ module aq_capture_chk
 
   pin_respected :
   assert property (@(posedge clk) disable iff (!rst_n)
-    pin_valid && (pin_protected || (int'(pin_age) >= PIN_SETTLE && pin_resident)) &&
+    pin_valid && (pin_protected || (int'(pin_age) >= PIN_SETTLE && pin_resident_at_write)) &&
       ram_en && ram_we |->
       32'(ram_addr) < pin_first_word || 32'(ram_addr) > pin_last_word);
 
