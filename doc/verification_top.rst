@@ -247,8 +247,10 @@ reach fails that test.
                                                  search only the target is ABORTED
    Engine reset              reset_engine        Register access in the first clock, reset       Reset inside a read burst and inside a
                                                  values, full job after                          record write burst
-   Front-end reset           reset_frontend      CAPTURE_GAP, old epochs dropped, running job    Reset mid-block, mid-job and while a
-                                                 OK, waiting job DATA_UNAVAILABLE                job waits
+   Front-end reset           reset_frontend      CAPTURE_GAP, old epochs dropped, restart at     Reset mid-block, mid-job and while a
+                                                 the next aligned epoch, first sample at the     job waits
+                                                 eighth edge, running job OK, waiting job
+                                                 DATA_UNAVAILABLE
    Capture modes             capture_modes       One-shot K, CAPTURE_DONE, continuous, stop      A job waiting for blocks being captured
                                                  drops the partial block
    Residency                 residency,          Job at OLDEST_EPOCH OK, one older               Pause inside the block overwriting

@@ -16,7 +16,22 @@ module aq_tb_frontend
   // Samples presented while fe_rst_n is low must never reach the snapshot
   localparam logic [7:0] JUNK = 8'h55;
 
+  // The engine takes its first sample after fe_rst_n at this edge, counting
+  // the edge that samples fe_rst_n high as edge 1
+  localparam int FIRST_TAKEN_EDGE = 8;
+
   int files[int];
+
+  // Sample on fe_data, file -1 for junk
+  int presented_file = -1;
+  longint presented_index = -1;
+
+  // Sample a reset expects at FIRST_TAKEN_EDGE, checked when the counts differ
+  int expected_file;
+  longint expected_index;
+  int unsigned armed_count = 0;
+  int unsigned checked_count = 0;
+  int edges_released = 0;
 
   function automatic int open_file(input int index);
     if (!files.exists(index)) begin
@@ -27,6 +42,41 @@ module aq_tb_frontend
     end
     return files[index];
   endfunction
+
+  always @(posedge fe_clk) begin
+    if (!fe_rst_n) begin
+      edges_released = 0;
+    end else if (edges_released < FIRST_TAKEN_EDGE) begin
+      edges_released++;
+      if (edges_released == FIRST_TAKEN_EDGE && armed_count != checked_count) begin
+        checked_count = armed_count;
+        if (!fe_valid)
+          fail($sformatf(
+               "no sample at edge %0d after fe_rst_n, the test expects file %0d sample %0d",
+               FIRST_TAKEN_EDGE,
+               expected_file,
+               expected_index
+               ));
+        else if (presented_file != expected_file || presented_index != expected_index)
+          fail($sformatf(
+               "file %0d sample %0d at edge %0d after fe_rst_n, the test expects file %0d sample %0d",
+               presented_file,
+               presented_index,
+               FIRST_TAKEN_EDGE,
+               expected_file,
+               expected_index
+               ));
+        else
+          $display(
+              "FE_FIRST %0d: file %0d sample %0d at edge %0d after fe_rst_n",
+              cycle,
+              presented_file,
+              presented_index,
+              FIRST_TAKEN_EDGE
+          );
+      end
+    end
+  end
 
   initial begin
     fe_rst_n = 1'b0;
@@ -71,7 +121,9 @@ module aq_tb_frontend
                   fe_valid  = 1'b0;
                 end else begin
                   fe_valid = 1'b1;
-                  fe_data  = 8'(c);
+                  fe_data = 8'(c);
+                  presented_file = action.file;
+                  presented_index = action.first + action.count - remaining;
                   fe_sent++;
                   remaining--;
                 end
@@ -84,6 +136,15 @@ module aq_tb_frontend
           FE_RESET: begin
             fe_rst_n = 1'b0;
             note($sformatf("FERST %0d 0", cycle));
+            presented_file  = -1;
+            presented_index = -1;
+            if (armed_count != checked_count)
+              fail("a reset starts before the sample expected after the previous one");
+            if (action.first >= 0) begin
+              expected_file  = action.file;
+              expected_index = action.first;
+              armed_count++;
+            end
             for (longint i = 0; i < action.count; i++) begin
               fe_valid = action.junk;
               fe_data  = JUNK;

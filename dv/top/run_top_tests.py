@@ -1695,10 +1695,14 @@ def test_reset_frontend(ctx):
     file = host.add_samples(values)
 
     # Reset in mid-capture, in the middle of epoch 2
+    # The front end offers nothing at the edge that samples fe_rst_n high and
+    # plays from the next edge, so the sample at the eighth edge, the first
+    # taken, is the seventh played. The front end checks that it presents it.
+    first_taken = 6
     host.start_capture(CAP_CONTINUOUS)
     host.fe_wait(host.play(file, 0, 2 * n + n // 3))
     host.read(NEWEST_EPOCH, 1)
-    host.cmd("FERST", 24, 1)
+    host.cmd("FERSTFIRST", 24, 1, file, first_taken)
     host.fe_wait(host.play(file, 0, 6 * n))
     host.read(IRQ_STATUS, IRQ_CAPTURE_GAP, IRQ_CAPTURE_GAP)
     host.cmd("IRQ", 1)
@@ -1708,7 +1712,7 @@ def test_reset_frontend(ctx):
     host.log_read(NEWEST_EPOCH)
     host.read(OLDEST_EPOCH, 4)
     for epoch in range(4, 8):
-        host.epochs[epoch] = values[:n]
+        host.epochs[epoch] = values[first_taken:first_taken + n]
     host.epochs[0] = values[:n]
     host.submit([host.descriptor(1, 1, code, centre=centre),
                  host.descriptor(4, 2, code, centre=centre)],

@@ -751,9 +751,22 @@ module tb_top
           fe_action_t action;
           action.kind  = FE_RESET;
           action.file  = 0;
-          action.first = 0;
+          action.first = -1;
           action.count = longint'(argument(op));
           action.junk  = argument(op) != 0;
+          action.gap   = 0;
+          fe_actions.push_back(action);
+          fe_busy = 1'b1;
+        end
+
+        // Reset, naming the sample that the front end must present at the first taken edge
+        "FERSTFIRST": begin
+          fe_action_t action;
+          action.kind  = FE_RESET;
+          action.count = longint'(argument(op));
+          action.junk  = argument(op) != 0;
+          action.file  = int'(argument(op));
+          action.first = longint'(argument(op));
           action.gap   = 0;
           fe_actions.push_back(action);
           fe_busy = 1'b1;
@@ -886,6 +899,8 @@ module tb_top
     @(posedge clk);
 
     if (cmd_fd != 0) run_commands();
+    if (front_end.armed_count != front_end.checked_count)
+      fail("the sample expected first after fe_rst_n was never reached");
 
     finished = 1'b1;
     $fwrite(log_fd, "DONE %0d %0d %0d\n", cycle, xform_starts, xform_dones);
