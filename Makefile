@@ -125,7 +125,7 @@ synth:
 	$(SYN_FLOW) run RUN_SCRIPT=$(CURDIR)/syn/report.tcl RUN_LOG_NAME_STEM=report \
 	  > $(SYN_WORK).report.log 2>&1 || \
 	  { tail -30 $(SYN_WORK).report.log; echo "synth: report failed, see $(SYN_WORK).report.log"; exit 1; }
-	@grep -E '^(FIGURE|PATH|PAIR|reset|failing|no timing)' $(SYN_WORK).report.log | head -120
+	@grep -E '^(FIGURE|PATH|PAIR|reset|failing|worst hold|no timing)' $(SYN_WORK).report.log | head -120
 	@for figure in $(SYN_FIGURES); do \
 	  grep -q "^FIGURE: synth $(SYN_TOP) $$figure" $(SYN_WORK).report.log || \
 	    { echo "synth: no $$figure figure in $(SYN_WORK).report.log"; exit 1; }; \

@@ -15,20 +15,42 @@ module aq_ram_1r1w #(
     output logic [        WIDTH-1:0] rd_data
 );
 
-  // ---------------------------------------------------------------------------
-  // Behavioral model
-  // ---------------------------------------------------------------------------
-  logic [WIDTH-1:0] mem[DEPTH];
+  // Synthesis on ASAP7 maps arrays over 4,096 bits to macros
+`ifdef AQ_ASAP7
+  localparam bit USE_MACROS = DEPTH * WIDTH > 4096;
+`else
+  localparam bit USE_MACROS = 1'b0;
+`endif
 
-  always_ff @(posedge clk) begin
-    if (wr_en) begin
-      mem[wr_addr] <= wr_data;
+  if (USE_MACROS) begin : gen_macros
+    aq_ram_1r1w_asap7 #(
+        .DEPTH(DEPTH),
+        .WIDTH(WIDTH)
+    ) u_macros (
+        .clk    (clk),
+        .wr_en  (wr_en),
+        .wr_addr(wr_addr),
+        .wr_data(wr_data),
+        .rd_en  (rd_en),
+        .rd_addr(rd_addr),
+        .rd_data(rd_data)
+    );
+  end else begin : gen_model
+    // -------------------------------------------------------------------------
+    // Behavioral model
+    // -------------------------------------------------------------------------
+    logic [WIDTH-1:0] mem[DEPTH];
+
+    always_ff @(posedge clk) begin
+      if (wr_en) begin
+        mem[wr_addr] <= wr_data;
+      end
     end
-  end
 
-  always_ff @(posedge clk) begin
-    if (rd_en) begin
-      rd_data <= mem[rd_addr];
+    always_ff @(posedge clk) begin
+      if (rd_en) begin
+        rd_data <= mem[rd_addr];
+      end
     end
   end
 

@@ -14,17 +14,38 @@ module aq_ram_sp #(
     output logic [        WIDTH-1:0] rd_data
 );
 
-  // ---------------------------------------------------------------------------
-  // Behavioral model
-  // ---------------------------------------------------------------------------
-  logic [WIDTH-1:0] mem[DEPTH];
+  // Synthesis on ASAP7 maps arrays over 4,096 bits to macros
+`ifdef AQ_ASAP7
+  localparam bit USE_MACROS = DEPTH * WIDTH > 4096;
+`else
+  localparam bit USE_MACROS = 1'b0;
+`endif
 
-  always_ff @(posedge clk) begin
-    if (en) begin
-      if (we) begin
-        mem[addr] <= wr_data;
-      end else begin
-        rd_data <= mem[addr];
+  if (USE_MACROS) begin : gen_macros
+    aq_ram_sp_asap7 #(
+        .DEPTH(DEPTH),
+        .WIDTH(WIDTH)
+    ) u_macros (
+        .clk    (clk),
+        .en     (en),
+        .we     (we),
+        .addr   (addr),
+        .wr_data(wr_data),
+        .rd_data(rd_data)
+    );
+  end else begin : gen_model
+    // -------------------------------------------------------------------------
+    // Behavioral model
+    // -------------------------------------------------------------------------
+    logic [WIDTH-1:0] mem[DEPTH];
+
+    always_ff @(posedge clk) begin
+      if (en) begin
+        if (we) begin
+          mem[addr] <= wr_data;
+        end else begin
+          rd_data <= mem[addr];
+        end
       end
     end
   end
