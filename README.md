@@ -104,6 +104,22 @@ Each figure names the test of `make test` that measured it.
 The 200-scenario sweep agrees on exactly 99 % of trials. Its two misses are
 near-ties within 0.02 dB and are printed as a list by the test.
 
+## Synthesis
+
+`make synth` runs the stock OpenROAD flow on ASAP7 up to a timing report at the
+slow corner, with the configuration and constraints in `syn/`. RAMs over 4,096
+bits are mapped to the platform's RAM macros by the wrappers when `AQ_ASAP7` is
+defined. Synthesis is not part of `make ci`. Table figures are from one run of
+the full-size narrowband design, before placement, with ideal clocks.
+
+| Figure | Measured | Target |
+| --- | --- | --- |
+| Standard cells | 334,884 | none |
+| Macros | 400 (85 fakeram7_2048x39, 315 fakeregfile_128x64) | none |
+| Area | 420,687 um2 (macros 376,375 um2) | none |
+| Worst setup slack at 600 MHz | -2,096 ps | 0 ps or better |
+| Failing endpoints | 4,679 | none |
+
 ## Known issues
 
 Each line is a failing test, a missed target or a feature not yet built.
@@ -117,11 +133,20 @@ Each line is a failing test, a missed target or a feature not yet built.
   transform clip, so reuse of a clipped spectrum is not exercised from the
   ports. The sticky saturation bit per slot exists in the RTL but is not
   covered by a top-level test.
-- `capture_modes` (failing): the capture checker assertion `pin_respected`
-  fires while a job waits for blocks in continuous capture.
-- `reset_frontend` (failing): six samples presented right after `fe_rst_n` ends
-  are not taken, so the code phase after the reset is off by six samples. The
-  specification does not yet state the restart latency after a front-end
-  reset.
-- The place-and-route flow (`make pnr`), gate-level simulation and the
-  coverage and mutation figures are not yet part of `make ci`.
+- Timing at 600 MHz is missed by 2,096 ps after synthesis (`make synth`, one
+  run). The worst path is the detect lane's sample index, which drives 277
+  loads in the top-K lists. Other long paths are the partial products of
+  `aq_xf_mul`, the three-operand add of `aq_xf_wino5`, the power sum of
+  `aq_detect_lane`, the 32-bit carrier phase add of `aq_replica_carrier` and
+  the unregistered bank enables of `aq_spectrum_store`. None is fixed yet.
+- Mutation testing covers the transform only (8 rows in
+  `dv/mutants/mutants.tsv`). Mutant 4 survives, because the test `reset` builds
+  no 32-point size, so `make mutants` fails and is not part of `make ci`. The
+  other units have no mutant rows yet.
+- The wideband detection sweep (`wb_sweep`) has not completed a run and is not
+  part of `make ci`, so there is no wideband detection-agreement figure.
+- Coverage (`make coverage`) and place and route (`make pnr`) are not part of
+  `make ci`, and gate-level simulation has not been run.
+- The specification allows a stored spectrum to make its block available after
+  the block has left the snapshot ring. The sequencer reuses stored spectra
+  that way only when 2T <= S.
