@@ -145,6 +145,8 @@ Each line is a failing test, a missed target or a feature not yet built.
   other units have no mutant rows yet.
 - The wideband detection sweep (`wb_sweep`) has not completed a run and is not
   part of `make ci`, so there is no wideband detection-agreement figure.
+- A job across a restart is tested for a restart after a front-end reset
+  (`tag_gap`), but not for the restart that ends an overrun pause.
 - Coverage (`make coverage`) and place and route (`make pnr`) are not part of
   `make ci`, and gate-level simulation has not been run.
 - The specification allows a stored spectrum to make its block available after
