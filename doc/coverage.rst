@@ -1,0 +1,196 @@
+===========================
+Code coverage and proofs
+===========================
+
+1. Coverage measurement
+=======================
+
+Code coverage is taken with Verilator's line coverage (``--coverage-line``).
+It places a line point on every block of procedural code and a branch point
+on every arm of an ``if``, a ``case`` and a conditional operator inside
+procedural code. Continuous assignments carry no point, and toggle coverage
+is not taken. The design is the file list ``rtl/aq_rtl.f``. Bound checkers,
+testbenches and the ASAP7 RAM tiles are outside the figures.
+
+``scripts/coverage.py`` builds the testbenches of three test runners with the
+coverage flags and runs their tests through the runners' own test functions,
+so every check of a test applies unchanged. Each simulation writes its own
+data file, and ``verilator_coverage`` merges the files and gives the figures.
+A module is built at several parameter values (both builds, and the reduced
+transform and detect sizes), and the points of every specialization and
+instance of one source line are added together. A point is therefore hit
+when any build or size reaches it. The data of a test that fails, a test on
+the known-issues list included, is left out.
+
+Table 1 lists the runs that feed the figures.
+
+.. table:: Table 1. Coverage runs
+
+   ================  ========================================  ==================================
+   Testbench         Tests                                     Builds
+   ================  ========================================  ==================================
+   ``tb_top``        The default set of                        Narrowband and wideband
+                     ``dv/top/run_top_tests.py`` without
+                     ``sweep``, with ``speed`` limited to one
+                     job of T = 17 (22 tests)
+   ``tb_transform``  Every test of                             8x25, 8x125, 32x25, 8x625, 32x625
+                     ``dv/transform/run_transform_tests.py``
+   ``tb_detect``     Every size of                             nb_200, wb_800, nb_5000, wb_20000
+                     ``dv/detect/run_detect_tests.py``
+   ================  ========================================  ==================================
+
+T = 17 is the shortest job with more blocks than there are spectrum slots,
+and the full ``speed`` test and ``sweep`` would take most of the run time.
+Coverage builds are compiled with ``-O1`` instead of the runners' ``-O2``,
+because gcc takes over 20 minutes at ``-O2`` on the instrumented top-level
+model and under a minute at ``-O1``.
+
+2. Targets and checks
+=====================
+
+At least 90 % of the line points and 90 % of the branch points must be hit,
+in every unit (a folder of ``rtl``) and in total. The cover points of the
+top-level test plan are checked by the tests themselves, and a test that
+misses one reports a failure starting with ``cover point:``, which fails
+``make coverage``. The run also fails when a test fails that is not a known
+issue, when a simulation of a passing test leaves no data file, when a design
+module with procedural code has no point, when an exclusion has no reason or
+excludes nothing, and when ``verilator_coverage`` gives no summary.
+
+3. Exclusions
+=============
+
+Exclusions are listed in ``dv/coverage/exclusions.txt``, one a line, with the
+file, the lines (a number, a range or a regular expression on the source
+line) and the reason. Table 2 groups them.
+
+.. table:: Table 2. Exclusions
+
+   ======  ============================================  ==========================================
+   Points  Where                                         Reason
+   ======  ============================================  ==========================================
+   6       ``default`` arm of the state case in          Every state of the enum has its own arm,
+           ``aq_host_fetch``, ``aq_host_record``,        and the register is reset
+           ``aq_seq_job``, ``aq_seq_loop``,
+           ``aq_seq_slots`` and ``aq_xf_sequencer``
+   5       ``align_blocks`` in ``aq_capture_writer``,    Called only with constants, so Verilator
+           ``code_chip`` and ``code_words`` in           evaluates them at elaboration
+           ``aq_replica``
+   3       ``known_offset`` in ``aq_host_regs``, arm 0   The arm ends in ``return``, and it is
+           of ``quarter_words`` in                       taken by every mapped register access,
+           ``aq_capture_writer``                         every unmapped offset of the registers
+                                                         test and every aligned capture start
+   ======  ============================================  ==========================================
+
+Note that Verilator 5.052 does not count a ``case`` or ``if`` arm whose body
+ends in ``return``, because the counter follows the jump. Such an arm is
+excluded only where it is known to execute. The arms 1 to 3 of
+``quarter_words`` and ``regrid`` in ``aq_capture_writer`` stay in the figures
+as not hit. Written with a result variable instead of ``return``, they could
+be measured.
+
+4. Coverage figures
+===================
+
+Table 3 gives the figures measured by ``make coverage``. The run took 17
+minutes with two parallel jobs, builds included.
+
+.. table:: Table 3. Coverage figures (``make coverage``)
+
+   ==========  ===========  ========  =============  ==========
+   Unit        Line points  Lines     Branch points  Branches
+   ==========  ===========  ========  =============  ==========
+   capture     36           83.3 %    88             92.0 %
+   common      24           100.0 %   42             100.0 %
+   detect      122          99.2 %    150            99.3 %
+   host        64           96.9 %    110            99.1 %
+   replica     552          99.8 %    72             100.0 %
+   sequencer   84           98.8 %    168            97.6 %
+   store       32           100.0 %   42             85.7 %
+   top         1            100.0 %   2              100.0 %
+   transform   636          98.1 %    166            100.0 %
+   Total       1,551        98.5 %    840            97.7 %
+   ==========  ===========  ========  =============  ==========
+
+The capture lines and the store branches are below the target, so
+``make coverage`` fails. The tests ``zero_constant``, ``clip_reuse`` and
+``wb_zero_constant`` were on the known-issues list in that run, and their data
+is not in the figures.
+
+5. Points not hit
+=================
+
+Table 4 lists the points that no run reached, with the condition that would
+reach them.
+
+.. table:: Table 4. Points not hit
+
+   ==============================  ==============================================================
+   Where                           Condition
+   ==============================  ==============================================================
+   ``aq_capture_writer``           A capture that starts at an epoch that is not a multiple of 4
+   ``quarter_words``, ``regrid``   (narrowband), which the top-level tests avoid. Arms ending in
+                                   ``return`` are not counted at all (section 3).
+   ``aq_capture_packer``           A word dropped at a full FIFO (CAPTURE_OVERFLOW), which the
+                                   top-level tests cannot place
+   ``aq_spectrum_store``,          A transform output that clips, and a stored exponent beyond
+   ``aq_store_narrow``             the exponent range. No test input clips a data transform.
+   ``aq_seq_job``                  ABORT while the job waits for its blocks, and a job that
+                                   reaches the flush while the slot setup is still busy
+   ``aq_seq_loop``                 A code transform held back by a pending command or a halt,
+                                   and a saturated transform or spectrum read
+   ``aq_host_regs``                A read of DESC_PROD and of RES_CONS
+   ``aq_host_fetch``               A descriptor pushed and popped in one clock with two queued
+   ``aq_replica``                  A correlation kind on the replica command port
+   ``aq_detect_merge``             A cell without a valid second peak, and an all-zero cell
+                                   after cells of nonzero power in the same job
+   ``aq_xf_twiddle_rom``           Entries 5, 7 and 11 of the 25-point table, 25, 35, 50, 55
+                                   and 58 of the 125-point table, and the out-of-range default
+                                   of every table
+   ==============================  ==============================================================
+
+``scripts/coverage.py`` writes the full list of points not hit, and sources
+annotated with the hit counts, to the ``report`` folder of its build folder.
+
+6. Formal proofs
+================
+
+``make formal`` runs ``scripts/formal.sh``, which runs every
+``dv/formal/*/run_formal.sh`` into its own output folder and reads the status
+file of every task of every ``.sby`` file in that folder. A task passes only
+with the status PASS. FAIL, UNKNOWN, ERROR, a missing status and a folder that
+runs past ``FORMAL_TIMEOUT`` (1,800 s by default) fail the run. The line of
+each task gives its mode and depth. A prove task is a k-induction proof and
+holds for any length when it passes. A cover task searches to its depth.
+
+Table 5 gives the results measured by ``make formal``. The run took 8
+minutes with two parallel jobs.
+
+.. table:: Table 5. Proofs (``make formal``)
+
+   ==========  ==================  ==========================  ==========  ======
+   Folder      Proof file          Tasks                       Depth       Result
+   ==========  ==================  ==========================  ==========  ======
+   sequencer   aq_seq_job.sby      prove                       24          PASS
+   sequencer   aq_seq_job.sby      bound (prove)               60          PASS
+   sequencer   aq_seq_job.sby      reach (cover)               60          PASS
+   transform   aq_xf_address.sby   11 prove tasks              8           PASS
+   transform   aq_xf_address.sby   11 cover tasks              64          PASS
+   ==========  ==================  ==========================  ==========  ======
+
+7. Running
+==========
+
+Table 6 gives the commands.
+
+.. table:: Table 6. Commands
+
+   ==========================================================  ==========================================
+   Command                                                     Runs
+   ==========================================================  ==========================================
+   ``make coverage``                                           Every run of Table 1, then the figures
+   ``make formal``                                             Every proof under ``dv/formal``
+   ``scripts/coverage.py --report-only``                       The figures again from the data of the
+                                                               last run, after an exclusion changes
+   ``scripts/coverage.py --top basic --transform --detect``    A subset, here one top-level test only
+   ==========================================================  ==========================================
