@@ -77,8 +77,10 @@ make ci
 
 It runs lint (Verilator `-Wall` and slang on both builds), elaboration
 (Yosys with `read_slang`, no latch, loop, undriven or multiply driven net), and
-every test of `dv/testlist.txt`, and it ends with the line `N passed, N
-failed`. `.ci/run` checks and installs the tools and then calls `make ci`.
+every test of `dv/testlist.txt` (unit and top-level testbenches, the proofs
+and coverage), and it ends with the line `N passed, N failed`. A listed known
+failure is reported as XFAIL and does not fail the run. On eight cores the run
+takes about 30 minutes. `.ci/run` checks and installs the tools and then calls `make ci`.
 `make lint`, `make elab` and `make test` run the parts.
 
 Tools: Verilator 5.052, slang, Yosys with `read_slang`, SymbiYosys with Yices,
@@ -100,6 +102,8 @@ Each figure names the test of `make test` that measured it.
 | Worst peak-to-floor ratio error in the same sweep | 0.0122 dB | at most 0.1 dB | `top_nb_sweep` |
 | Bank-conflict freedom of every pass type, 8 x 25, 8 x 125, 32 x 25 | proved, k-induction | proof | `formal_transform` |
 | Ordered, exactly-once job records (job intake unit, abstract neighbours) | proved, k-induction | proof | `formal_sequencer` |
+| Line and branch coverage of the RTL, whole design | 98.5 % and 97.7 % | 90 % | `coverage` |
+| Lowest unit coverage (capture lines, store branches) | 83.3 % and 85.7 % | 90 % | `coverage` |
 
 The 200-scenario sweep agrees on exactly 99 % of trials. Its two misses are
 near-ties within 0.02 dB and are printed as a list by the test.
@@ -147,8 +151,12 @@ Each line is a failing test, a missed target or a feature not yet built.
   part of `make ci`, so there is no wideband detection-agreement figure.
 - A job across a restart is tested for a restart after a front-end reset
   (`tag_gap`), but not for the restart that ends an overrun pause.
-- Coverage (`make coverage`) and place and route (`make pnr`) are not part of
-  `make ci`, and gate-level simulation has not been run.
+- Coverage misses 90 % in two units (`coverage`, listed in
+  `dv/known_failures.txt`): capture lines reach 83.3 % and store branches
+  85.7 %, because no test starts capture at an unaligned epoch, drops a word at
+  a full FIFO or makes a data transform clip. `doc/coverage.rst` lists the
+  exclusions with their reasons.
+- Place and route (`make pnr`) and gate-level simulation have not been run.
 - The specification allows a stored spectrum to make its block available after
   the block has left the snapshot ring. The sequencer reuses stored spectra
   that way only when 2T <= S.
