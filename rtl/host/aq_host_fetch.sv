@@ -283,7 +283,7 @@ module aq_host_fetch
   // ---------------------------------------------------------------------------
   // Chip buffer ownership
   // ---------------------------------------------------------------------------
-  // A buffer is held by an OK job from its push until the sequencer releases
+  // A buffer is held from the start of its chip fetch until the sequencer releases
   // it. Jobs take buffers in order, so the release frees the older one.
   logic oldest_buffer;
   assign release_buffer = job.chip_release;
