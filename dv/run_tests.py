@@ -88,6 +88,13 @@ def run_one(name, command, log_path, environment, timeout):
     return name, code == 0, note, elapsed, figures, text[-TAIL_LINES:]
 
 
+def failure_lines(log_path, most=12):
+    pattern = re.compile(r"^(FAIL|KNOWN)\b|%Error|%Fatal|Traceback|crash|killed|signal|"
+                         r"failed|exceeded|time-out|timed out", re.IGNORECASE)
+    text = log_path.read_text(errors="replace").splitlines()
+    return [line.strip() for line in text if pattern.search(line)][:most]
+
+
 def main():
     default_jobs = min(os.cpu_count() or 1, 4)
     parser = argparse.ArgumentParser(description="Run the tests of dv/testlist.txt")
@@ -143,6 +150,10 @@ def main():
                 if status == "XFAIL":
                     line += "  known: %s" % known[name]
                 print(line)
+                # Failure lines come first, because long outputs get cut in the middle
+                if status == "FAIL":
+                    for text in failure_lines(log_folder / (name + ".log")):
+                        print("      ! %s" % text)
                 for figure in figures:
                     print("      %s" % figure)
                 if status == "FAIL":
