@@ -567,7 +567,7 @@ def reset_jobs(n, seed):
 
 def test_reset(args):
     check = Check("reset")
-    for size in ("8x125", "8x625"):
+    for size in ("8x125", "32x25", "8x625"):
         n = ref.points(*SIZES[size])
         beats = n // 5
         jobs = reset_jobs(n, 600 + n)

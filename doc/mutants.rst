@@ -1,0 +1,261 @@
+===============
+Mutation tests
+===============
+
+1. Mutants
+==========
+
+A mutant is a deliberate test bug: one line of the RTL changed by one fixed
+operator. ``scripts/mutants.py`` plants each mutant in a copy of the sources
+under the build folder and runs the test named for it on that copy. The
+files under ``rtl`` never carry a mutant, and the design has no switch that
+selects one. A mutant is killed when its test fails.
+
+The mutants are kept in one table, ``dv/mutants/mutants.tsv``, which is
+committed before any run. Table 1 lists its columns.
+
+.. table:: Table 1. Columns of the mutant table
+
+   ==========  ==============================================================
+   Column      Content
+   ==========  ==============================================================
+   id          Row number, never reused
+   unit        Unit whose folder holds the line
+   class       ``control`` or ``datapath``
+   file        Source file, from the repository root
+   line        Line number when the row was drawn
+   operator    Operator that made the fault
+   old         Line as drawn, without its comment
+   new         Line with the fault
+   test        Test that must fail on the mutant
+   ==========  ==============================================================
+
+1.1 Drawing
+-----------
+
+``python3 scripts/mutants.py draw UNIT`` adds rows until the unit holds its
+share of control and datapath rows. The candidates are the code lines of the
+unit's ``.sv`` files. Packages, bound checkers (``*_chk.sv``), generated
+tables and the ASAP7 RAM tiles are left out, and so are declarations, port
+lists and lines that only open or close a block. A line is control or datapath
+by the words of its identifiers (for example ``valid``, ``state`` and
+``count`` against ``re``, ``sum`` and ``data``). A line with as many of one as
+of the other is not drawn.
+
+The lines of each unit and class are put in order once by ``shuf`` with a fixed
+random source, so the same sources give the same draw. The first lines in that
+order that take an operator become rows. The operator of a line is chosen from
+the operators that apply to it by a hash of its file, number and text. Table 2
+lists the operators.
+
+.. table:: Table 2. Operators
+
+   ==========================  =================================================
+   Operator                    Change
+   ==========================  =================================================
+   ``invert_condition``        ``if (c)`` becomes ``if (!(c))``
+   ``swap_equality``           First ``==`` becomes ``!=``, or ``!=`` becomes ``==``
+   ``widen_compare``           First ``<`` or ``>`` becomes ``<=`` or ``>=``
+   ``increment_to_decrement``  First ``+ 1`` becomes ``- 1``
+   ``flip_constant``           First one-bit constant is inverted
+   ``drop_term``               A term after ``&&`` or ``||`` is removed
+   ``stuck_at_zero``           Right-hand side of an assignment becomes ``'0``
+   ``add_to_subtract``         First ``+`` becomes ``-``, datapath lines only
+   ==========================  =================================================
+
+The test of a row comes from the unit's entry in ``UNITS``. A file can have
+its own test, other lines get the test of their class, and a line that names
+``rst_n`` or sits under ``if (!rst_n)`` gets the unit's reset test. The test
+may be set by hand before the row's first run where the rule picks a test that
+does not reach the line.
+
+1.2 Table rules
+---------------
+
+Rows are only added. ``python3 scripts/mutants.py prune`` removes a row when
+its mutant did not build in the last run or its line is gone from the
+sources. A removed row moves to ``dv/mutants/removed.tsv`` with the reason,
+and a later draw skips its line. A row whose mutant survives keeps its line
+and gets a test that kills it, or is shown equivalent in
+``dv/mutants/waivers.tsv``, which may hold at most two rows, each with a
+reason.
+
+1.3 Shares
+----------
+
+The 30 rows are split over the units as Table 3 shows. Half of them are
+control rows. A unit's rows join the run once its own tests pass.
+
+.. table:: Table 3. Shares of the units
+
+   ================================  =======  ========  =========
+   Unit                              Control  Datapath  State
+   ================================  =======  ========  =========
+   Transform                         4        4         Drawn
+   Sequencer                         3        1         Drawn
+   Host                              3        1         Drawn
+   Capture                           2        2         Drawn
+   Common wrappers (``rtl/common``)  1        1         Drawn
+   Detect                            1        3         Not drawn
+   Spectrum store                    1        1         Not drawn
+   Replica                           0        2         Not drawn
+   Total                             15       15
+   ================================  =======  ========  =========
+
+The detect, store and replica rows are drawn with ``python3
+scripts/mutants.py draw detect`` (and ``store``, ``replica``) once their RTL
+is stable, and the new rows are committed before they are run. Their entries
+in ``UNITS`` name their tests already: ``dv/detect/run_detect_tests.py`` at
+the ``nb_200`` size for detect, and top-level tests for the store and the
+replica.
+
+2. Runs
+=======
+
+``make mutants`` runs ``python3 scripts/mutants.py run`` on every row. The
+run copies ``rtl``, ``dv`` and ``scripts`` once into ``$AQ_BUILD/mutants/source``
+so that every mutant sees the same sources. Each distinct test is first run
+on an unchanged copy (the baseline). The mutants of a test run only when its
+baseline passes, and each runs on its own copy with its own build folder.
+
+Up to ``--jobs`` mutants run at the same time. The default is half the cores,
+at most 4. Every build goes through one ccache folder,
+``$AQ_BUILD/mutants/ccache``, so a mutant recompiles only the C++ files that
+its change touches.
+
+Most tests are those of the unit runners. Table 4 lists the tests that the
+script names itself, for the shared wrappers and for rows that no runner test
+could kill.
+
+.. table:: Table 4. Tests outside the unit runners
+
+   ==================  =======================================  ============================================
+   Test                Source                                   Check
+   ==================  =======================================  ============================================
+   ``fifo``            ``dv/common/tb_aq_fifo.sv``              FIFO testbench, seeds 1 to 3
+   ``async_fifo``      ``dv/common/tb_aq_async_fifo.sv``        Asynchronous FIFO testbench, seeds 1 to 3
+   ``sync``            ``dv/mutants/tb_aq_sync.sv``             Three ``aq_sync`` builds with non-zero reset
+                                                                values against a delay-line model under
+                                                                random resets, seeds 1 and 2
+   ``seq_saturated``   ``dv/mutants/aq_seq_job_sat.sby``        k-induction proof (depth 24) that a record
+                                                                carries SATURATED as the loop and detect
+                                                                flags gave it with the detect result
+   ``fetch_chip``      ``dv/mutants/aq_host_fetch_chip.sby``    k-induction proof (depth 8) that
+                                                                ``aq_host_fetch`` writes the chip buffer
+                                                                once per chip beat, in the next clock and
+                                                                with the beat's data, and never otherwise
+   ``zero_power``      ``dv/mutants/top_mutant_tests.py``       Wideband job on all-zero input: ZERO_POWER
+                                                                in the record, in IRQ_STATUS and on ``irq``
+   ``abort_waiting``   ``dv/mutants/top_mutant_tests.py``       Abort of a job that waits for its block:
+                                                                ABORTED record and ABORT_SEQ
+   ==================  =======================================  ============================================
+
+A mutant has a wall-clock limit of four times its baseline time, and at least
+300 s. Table 5 lists the results a row can get.
+
+.. table:: Table 5. Results
+
+   ==================  ==============================================================
+   Result              Meaning
+   ==================  ==============================================================
+   killed              The test failed, an assertion or a testbench cycle watchdog
+                       included, or the proof found a counterexample
+   survived            The test passed on the mutant
+   timeout             The wall-clock limit of the run or of the test runner ran out
+   no-build            The mutant did not compile
+   undecided           The proof neither failed nor passed
+   line-gone           The old text is not found in the copy
+   baseline-fail       The test fails without the mutant, so the row is not run
+                       (likewise ``baseline-timeout`` and ``baseline-no-build``)
+   error               The script itself failed on the row
+   ==================  ==============================================================
+
+Only ``killed`` counts as a kill. ``make mutants`` exits with 0 only when
+every row is killed or listed in ``waivers.tsv``, and the waiver file holds at
+most two rows, each with a reason. The run writes ``results.tsv`` and a log
+per baseline and per mutant under ``$AQ_BUILD/mutants``, and prints the
+figures ``mutants killed`` per unit and in total, with the wall time.
+
+3. Results
+==========
+
+Table 6 lists the rows and their results in the last complete run, made with
+``python3 scripts/mutants.py run --jobs 2``, which is ``make mutants`` with
+two jobs, on the committed sources with the files of this flow added. All 22
+rows were killed, and none is waived.
+
+.. table:: Table 6. Mutants and results
+
+   ==  =========  ========  ======================  ===================================  ==============  ================
+   id  Unit       Class     Operator                Line                                 Test            Result
+   ==  =========  ========  ======================  ===================================  ==============  ================
+   1   Transform  control   flip_constant           aq_xf_locate.sv:76                   reset           killed
+   2   Transform  control   increment_to_decrement  aq_xf_walk.sv:133                    reduced         killed
+   3   Transform  control   stuck_at_zero           aq_xf_bank_xbar.sv:125               reduced         killed
+   4   Transform  control   invert_condition        aq_xf_compute.sv:215                 reset           killed
+   5   Transform  datapath  stuck_at_zero           aq_xf_p16.sv:337                     reduced         killed
+   6   Transform  datapath  add_to_subtract         aq_xf_p16.sv:199                     reduced         killed
+   7   Transform  datapath  stuck_at_zero           aq_xf_r5.sv:182                      corners         killed
+   8   Transform  datapath  widen_compare           aq_xf_r5.sv:146                      corners         killed
+   9   Sequencer  control   stuck_at_zero           aq_seq_loop.sv:248                   back_to_back    killed
+   10  Sequencer  control   stuck_at_zero           aq_seq_slots.sv:224                  disparate       killed
+   12  Sequencer  datapath  stuck_at_zero           aq_seq_job.sv:464                    seq_saturated   killed
+   13  Host       control   invert_condition        aq_host_regs.sv:162                  reset_engine    killed
+   14  Host       control   stuck_at_zero           aq_host_regs.sv:229                  registers       killed
+   15  Host       control   flip_constant           aq_host_fetch.sv:274                 fetch_chip      killed
+   16  Host       datapath  stuck_at_zero           aq_host.sv:141                       zero_power      killed
+   17  Capture    control   flip_constant           aq_capture_writer.sv:376             reset_frontend  killed
+   18  Capture    control   invert_condition        aq_capture_writer.sv:375             reset_frontend  killed
+   19  Capture    datapath  stuck_at_zero           aq_capture_packer.sv:57              basic           killed
+   20  Capture    datapath  stuck_at_zero           aq_capture.sv:223                    basic           killed
+   21  Common     control   stuck_at_zero           aq_async_fifo.sv:141                 async_fifo      killed
+   22  Common     datapath  stuck_at_zero           aq_sync.sv:56                        sync            killed
+   23  Sequencer  control   stuck_at_zero           aq_seq_job.sv:264                    abort_waiting   killed
+   ==  =========  ========  ======================  ===================================  ==============  ================
+
+The same run took 918 s of wall time with two jobs, starting from an empty
+ccache, on a shared 8-core machine. ``make mutants`` runs four jobs on 8
+cores, and its time for all 30 rows has not been measured.
+
+3.1 Survivors
+-------------
+
+Five rows survived their first test and now name the test that kills them.
+
+* Row 10 sets the slot probe index to zero, which only matters in a group of
+  more than one block. ``back_to_back`` runs jobs of one block only, so the row
+  now names ``disparate`` (T = 4).
+* Row 12 clears the SATURATED flag of the record. Every passing top-level
+  test expects the flag clear, and ``clip_reuse``, which allows either value,
+  is a known issue, so no top-level test can see the fault. The row now names
+  ``seq_saturated``, a
+  k-induction proof (depth 24) of ``aq_seq_job`` that the record carries
+  SATURATED exactly when the loop or detect flag was set with the detect
+  result. It uses the harness of the sequencer proofs and binds its own
+  checker, ``dv/mutants/aq_seq_job_sat_prove.sv``, into it.
+* Row 15 resets ``chip_wr.valid`` to 1, which writes one word into the
+  replica chip buffer in the first clock after reset. Every job refills its
+  buffer before the replica reads it, so no top-level test can see it. The
+  row now names ``fetch_chip``, a k-induction proof over ``aq_host_fetch``
+  alone with free AXI read, job queue and reset inputs.
+* Row 16 clears the ZERO_POWER interrupt event. Narrowband samples are never
+  zero, so only a wideband job on all-zero input gives a zero grid, and the
+  only such test (``wb_zero_constant``) is a known issue. The row now names
+  ``zero_power`` in ``dv/mutants/top_mutant_tests.py``, which runs that job
+  alone and checks the record, IRQ_STATUS and the ``irq`` output.
+* Row 22 resets the synchronizer stages to zero instead of RESET_VALUE. Every
+  instance in the design uses the default of zero, so the FIFO testbenches
+  cannot see it. The row now names ``sync``, the testbench
+  ``dv/mutants/tb_aq_sync.sv``, which checks three ``aq_sync`` builds with
+  non-zero reset values against a delay-line model under random resets.
+
+Row 23 replaced row 11, which did not build (``'0`` assigned to an enum
+state). Its rule test was ``back_to_back``, which has no abort, so it was set
+to ``abort_waiting`` in ``dv/mutants/top_mutant_tests.py`` before its first
+run. That test aborts a job that waits for its block and checks the ABORTED
+record and ABORT_SEQ.
+
+3.2 Waivers
+-----------
+
+No row is waived, and ``dv/mutants/waivers.tsv`` holds only its header.

@@ -1,0 +1,2 @@
+rtl/common/aq_sync.sv
+dv/mutants/tb_aq_sync.sv
