@@ -31,8 +31,9 @@ Table 1 lists the runs that feed the figures.
    ================  ========================================  ==================================
    ``tb_top``        The default set of                        Narrowband and wideband
                      ``dv/top/run_top_tests.py`` without
-                     ``sweep``, with ``speed`` limited to one
-                     job of T = 17 (22 tests)
+                     ``model``, ``sweep``, ``wb_schedule``
+                     and ``past_epoch``, with ``speed``
+                     limited to one job of T = 17 (26 tests)
    ``tb_transform``  Every test of                             8x25, 8x125, 32x25, 8x625, 32x625
                      ``dv/transform/run_transform_tests.py``
    ``tb_detect``     Every size of                             nb_200, wb_800, nb_5000, wb_20000
@@ -62,7 +63,9 @@ excludes nothing, and when ``verilator_coverage`` gives no summary.
 
 Exclusions are listed in ``dv/coverage/exclusions.txt``, one a line, with the
 file, the lines (a number, a range or a regular expression on the source
-line) and the reason. Table 2 groups them.
+line) and the reason. A suffix such as ``@else`` or ``@cond_then`` on the
+lines keeps only the points of that kind, so that the other arm of the same
+line stays in the figures. Table 2 groups them.
 
 .. table:: Table 2. Exclusions
 
@@ -76,46 +79,66 @@ line) and the reason. Table 2 groups them.
    5       ``align_blocks`` in ``aq_capture_writer``,    Called only with constants, so Verilator
            ``code_chip`` and ``code_words`` in           evaluates them at elaboration
            ``aq_replica``
-   3       ``known_offset`` in ``aq_host_regs``, arm 0   The arm ends in ``return``, and it is
-           of ``quarter_words`` in                       taken by every mapped register access,
-           ``aq_capture_writer``                         every unmapped offset of the registers
-                                                         test and every aligned capture start
+   2       ``known_offset`` in ``aq_host_regs``          The arm ends in ``return``, and it is
+                                                         taken by every mapped register access
+                                                         and every unmapped offset of the
+                                                         registers test
+   4       Arms 0 to 3 of ``quarter_words`` in           The arm ends in ``return``. Arm 0 is
+           ``aq_capture_writer``                         taken at every aligned capture start, and
+                                                         arms 1 to 3 at the ends of blocks 0 to 2
+                                                         of every aligned group
+   6       Arms 1 to 3 of ``regrid`` in                  The arm ends in ``return``. The test
+           ``aq_capture_writer``, with the ``if`` in     ``unaligned_start`` opens a stream in each
+           each                                          of these quarters and checks the blocks
+                                                         written through them against the model
+   3       ``else`` of the ``if`` in arms 1 to 3 of      The grid offset is 16, 32 or 48 bits in
+           ``regrid``                                    narrowband, and wideband only passes
+                                                         part 0
+   2       Clip of a stored component in                 Needs a transform output of 2^19 - 8 or
+           ``aq_spectrum_store`` and                     more. The last pass is radix-5 without
+           ``aq_store_narrow``                           twiddles, at most 5 sqrt(2) m under a
+                                                         shift set for 8 m, so below 0.89 x 2^19
+   2       Stored exponent above 127, for the code       At most 7 (wideband data,
+           spectrum and for a slot                       -15 + 2 + 16 + 4)
    ======  ============================================  ==========================================
 
 Note that Verilator 5.052 does not count a ``case`` or ``if`` arm whose body
 ends in ``return``, because the counter follows the jump. Such an arm is
-excluded only where it is known to execute. The arms 1 to 3 of
-``quarter_words`` and ``regrid`` in ``aq_capture_writer`` stay in the figures
-as not hit. Written with a result variable instead of ``return``, they could
-be measured.
+excluded only where a passing test is known to execute it. Written with a
+result variable instead of ``return``, these arms could be measured.
+
+The store exclusions follow from the growth bounds of the transform, the
+source scaling of the replica and the range of the samples, so no input on
+the ports reaches them. For the same reason no data, code or correlation
+transform clips in its first pass (the largest first-pass output is 491,529
+against a clip at 524,287), and the SATURATED flag of a record can only be
+set by the detector.
 
 4. Coverage figures
 ===================
 
-Table 3 gives the figures measured by ``make coverage``. The run took 17
-minutes with two parallel jobs, builds included.
+Table 3 gives the figures measured by ``make coverage``. The run took 52
+minutes with two parallel jobs on a loaded machine, builds included.
 
 .. table:: Table 3. Coverage figures (``make coverage``)
 
    ==========  ===========  ========  =============  ==========
    Unit        Line points  Lines     Branch points  Branches
    ==========  ===========  ========  =============  ==========
-   capture     36           83.3 %    88             92.0 %
-   common      24           100.0 %   42             100.0 %
-   detect      122          99.2 %    150            99.3 %
+   capture     30           100.0 %   82             100.0 %
+   common      22           100.0 %   38             100.0 %
+   detect      155          98.7 %    150            96.7 %
    host        64           96.9 %    110            99.1 %
    replica     552          99.8 %    72             100.0 %
    sequencer   84           98.8 %    168            97.6 %
-   store       32           100.0 %   42             85.7 %
+   store       95           100.0 %   90             97.8 %
    top         1            100.0 %   2              100.0 %
-   transform   636          98.1 %    166            100.0 %
-   Total       1,551        98.5 %    840            97.7 %
+   transform   655          97.9 %    170            100.0 %
+   Total       1,658        98.8 %    882            98.6 %
    ==========  ===========  ========  =============  ==========
 
-The capture lines and the store branches are below the target, so
-``make coverage`` fails. The tests ``zero_constant``, ``clip_reuse`` and
-``wb_zero_constant`` were on the known-issues list in that run, and their data
-is not in the figures.
+Every unit meets the target. The test ``clip_reuse`` was on the known-issues
+list in that run and failed, so its data is not in the figures.
 
 5. Points not hit
 =================
@@ -128,13 +151,9 @@ reach them.
    ==============================  ==============================================================
    Where                           Condition
    ==============================  ==============================================================
-   ``aq_capture_writer``           A capture that starts at an epoch that is not a multiple of 4
-   ``quarter_words``, ``regrid``   (narrowband), which the top-level tests avoid. Arms ending in
-                                   ``return`` are not counted at all (section 3).
-   ``aq_capture_packer``           A word dropped at a full FIFO (CAPTURE_OVERFLOW), which the
-                                   top-level tests cannot place
-   ``aq_spectrum_store``,          A transform output that clips, and a stored exponent beyond
-   ``aq_store_narrow``             the exponent range. No test input clips a data transform.
+   ``aq_spectrum_store``           The clamp of the correlation source exponent to the 8-bit
+                                   range. The exponents and tops of the stored spectra keep it
+                                   well inside that range, but no exclusion is written for it.
    ``aq_seq_job``                  ABORT while the job waits for its blocks, and a job that
                                    reaches the flush while the slot setup is still busy
    ``aq_seq_loop``                 A code transform held back by a pending command or a halt,
@@ -144,6 +163,8 @@ reach them.
    ``aq_replica``                  A correlation kind on the replica command port
    ``aq_detect_merge``             A cell without a valid second peak, and an all-zero cell
                                    after cells of nonzero power in the same job
+   ``aq_detect_lane``,             Not analysed
+   ``aq_xf_mul``
    ``aq_xf_twiddle_rom``           Entries 5, 7 and 11 of the 25-point table, 25, 35, 50, 55
                                    and 58 of the 125-point table, and the out-of-range default
                                    of every table

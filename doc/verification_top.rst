@@ -31,6 +31,7 @@ the parts of the testbench.
    aq_tb_pkg               State shared by the parts
    aq_top_check.py         Log parsing, record extraction and the transform check
    aq_model.py             Float64 search model, descriptor and record layouts
+   aq_schedule.py          Replay of the search loop and the spectrum slot tags
    aq_scenario.py          Codes, satellites, noise, quantization and case folders
    ======================  ====================================================================
 
@@ -81,7 +82,8 @@ The transform monitor checks each transform against the transform contract:
 a start only while ``ready``, exactly N/5 input beats in index order after the
 start, exactly N/5 output beats with each index once, ``done`` in the clock
 after the last output beat, and ``out_exp`` unchanged from the first output
-beat to ``done``.
+beat to ``done``. It also logs the clock of each transform's first input beat
+and last output beat.
 
 2. Reference model
 ==================
@@ -174,7 +176,62 @@ for inputs that use only part of the 20-bit range. The checker names each
 transform's kind by matching its input against the case's code replicas and
 wiped blocks, and the worst SQNR of each kind is printed.
 
-4. Scenarios
+4. Schedule and transform speed
+===============================
+
+The checker lists the transforms of a run in start order, with the kind of
+each and, for a data transform, its epoch and offset. A code transform opens
+every OK job, so the list splits into jobs. ``dv/model/aq_schedule.py``
+replays the search loop and the slot rules of the sequencer specification
+for the same jobs in the same order. A hit keeps its slot. A miss goes to the
+first slot after the last one written that the group does not hit, and when
+2T <= S also one that holds none of the job's spectra at the other offset.
+Tags carry over from job to job. The transforms of each job must match the
+replay in order, kind, epoch and offset, and the data and correlation counts
+are printed beside the replay's counts.
+
+The test ``model`` checks the replay against the closed form of the
+sequencer's table of data transforms for every T of both builds, checks that
+a repeated job with 2T <= S runs no data transform, and checks that the order
+check fails on an extra or a swapped data transform. The plan's table
+gives 2 x (21/A) x T data transforms for every T > S, which is an upper bound
+for S < T < 2S, because the later cell sets still find part of the first
+group stored. The printed figure and Table 5 mark that value "at most".
+
+Table 5 gives the counts that the tests reach. The repeated jobs follow a
+job on the same blocks with the same centre word and differ only in code.
+
+.. table:: Table 5. Transform counts per job
+
+   =====  =================  ====  ===========  ===========  ================================
+   Build  Job                Data  Correlation  Plan's data  Tests
+   =====  =================  ====  ===========  ===========  ================================
+   NB     T = 1              2     42           2            basic, speed, sweep
+   NB     T = 1, repeated    0     42           2            sweep
+   NB     T = 8              16    336          16           speed
+   NB     T = 8, repeated    0     336          16           speed
+   NB     T = 9              18    378          18           speed
+   NB     T = 9, repeated    4     378          18           speed
+   NB     T = 16             32    672          32           speed
+   NB     T = 17             42    714          at most 102  speed
+   NB     T = 64             384   2,688        384          speed_long
+   WB     T = 1              2     42           2            wb_basic, wb_schedule, wb_sweep
+   WB     T = 1, repeated    0     42           2            wb_schedule, wb_sweep
+   WB     T = 4              8     168          8            wb_schedule
+   WB     T = 5              90    210          at most 210  wb_schedule
+   WB     T = 15             630   630          630          wb_t15
+   =====  =================  ====  ===========  ===========  ================================
+
+The repeated T = 9 job runs 4 data transforms. The first job's refill at the
+second offset displaced blocks 0 and 1 of the first offset, and their refill
+in the repeat displaces blocks 0 and 1 of the second offset.
+
+A transform's span runs from the clock of its first input beat to the clock
+of its last output beat, both counted. It must not exceed the requirement's
+transform speed, 6,000 clocks in the narrowband build and 27,500 in the
+wideband build, in any test, and the longest span of each kind is printed.
+
+5. Scenarios
 ============
 
 ``dv/model/aq_scenario.py`` generates the samples. The 1,023-chip codes are
@@ -184,9 +241,9 @@ code, cut to length. The generator checks the register periods and the
 three-valued cross-correlation of the Gold family. Each satellite has a code
 phase, a Doppler frequency with matching code Doppler, a carrier phase, a
 carrier-to-noise density and 50 bit/s data whose edges fall on its own code
-epochs. Table 5 gives the front-end models.
+epochs. Table 6 gives the front-end models.
 
-.. table:: Table 5. Front-end models
+.. table:: Table 6. Front-end models
 
    ==================  ========================================  ===================================
    Build               Signal                                    Quantization
@@ -202,103 +259,122 @@ quiet blocks. A periodic stream repeats one block exactly, so that a job
 after a capture restart sees the same block whatever epoch the restart
 chose.
 
-5. Test plan
+6. Test plan
 ============
 
 Each test is one command, ``dv/top/run_top_tests.py NAME``, and ``all`` runs
-the default set. Table 6 gives the plan. A cover point that a test does not
+the default set. Table 7 gives the plan. A cover point that a test does not
 reach fails that test.
 
-.. table:: Table 6. Test plan
+.. table:: Table 7. Test plan
 
-   ========================  ==================  ==============================================  ==========================================
-   Feature                   Test                Check                                           Cover point
-   ========================  ==================  ==============================================  ==========================================
-   Model                     model               Planted satellites, N^4, layouts, checker       Checker fails a corrupted transform
-   Registers                 registers           ID, BUILD, masks, RO writes, unmapped SLVERR,   Read accepted in or after the write's
-                                                 ring registers locked while enabled, W1C, irq,  clock
-                                                 read and write in one clock
-   Search, three satellites  basic               Record against model, RECORD interrupt          One OK record
-   Detection agreement       sweep               Peak position agreement, ratio within 0.1 dB    200 trials at 40 dB-Hz, 4 codes per
-                                                                                                 snapshot
-   Search speed              speed, speed_long   Cycles per code per block at T = 1, 8, 16 and   T above S (17) and T = 64
-                                                 17, and at T = 64
-   Code phase wrap           corners             Peak at 4,999 and across 4,999 to 0             Model peak at 4,999 and at 4,999 or 0
-   Doppler edges, midway     corners             Cells 0 and 41, midway between 22 and 23        Model peak in those cells
-   Strong and weak           corners             Two codes 20 dB apart, T = 4                    Both records OK
-   Zero and constant input   zero_constant,      No detection, ZERO_POWER for all-zero           ZERO_POWER interrupt (wideband)
-                             wb_zero_constant    wideband input
-   Disparate exponents       disparate           T = 4 with loud and quiet blocks                Record OK
-   Back-to-back jobs         back_to_back        Four queued jobs, different codes, slow         Chip reads under backpressure
-                                                 memory on every channel
-   Clipped spectrum reuse    clip_reuse          Both records SATURATED                          A data transform with ``done_sat``
-   Descriptor error          desc_error          DESC_ERROR for SLVERR and one DECERR beat       Jobs before and after are OK
-   Chip error                code_error          CODE_ERROR, next job OK                         SLVERR on the last chip word
-   Bad descriptor            bad_descriptor,     BAD_DESCRIPTOR for T = 0, T above maximum,      Every reserved field, both rings of four
-                             wb_limits           127 and reserved bits in each word, ring        entries wrap
-                                                 indexes in DESC_INDEX
-   Data unavailable          data_unavailable    Older than OLDEST_EPOCH, across a restart,      A job waiting when capture stops
-                                                 after one-shot, waiting when capture stops
-   Record write error        record_error        HALTED, ERROR, no write while halted, the       One failed write at entry 1
-                                                 same record rewritten after RESUME
-   Result ring full          ring_full           Engine waits until RES_CONS moves               Ring of two entries, wrap
-   Abort                     abort               Idle, after the last transform start and        Each case reached by transform count
-                                                 during the record write are dropped; mid-       or write address
-                                                 search only the target is ABORTED
-   Engine reset              reset_engine        Register access in the first clock, reset       Reset inside a read burst and inside a
-                                                 values, full job after                          record write burst
-   Front-end reset           reset_frontend      CAPTURE_GAP, old epochs dropped, restart at     Reset mid-block, mid-job and while a
-                                                 the next aligned epoch, first sample at the     job waits
-                                                 eighth edge, running job OK, waiting job
-                                                 DATA_UNAVAILABLE
-   Capture modes             capture_modes       One-shot K, CAPTURE_DONE, continuous, stop      A job waiting for blocks being captured
-                                                 drops the partial block
-   Residency                 residency,          Job at OLDEST_EPOCH OK, one older               Pause inside the block overwriting
-                             wb_residency        DATA_UNAVAILABLE, OVERRUN                       OLDEST_EPOCH - 1
-   Wideband limits           wb_limits, wb_t15   T = 16 BAD_DESCRIPTOR, T = 15 OK in             OVERRUN during the T = 15 job
-                                                 continuous capture
-   Every transform           every test          SQNR of 50 dB against ``numpy.fft.fft``,        Code, data and correlation kinds
-                                                 transform protocol
-   ========================  ==================  ==============================================  ==========================================
+   ========================  ==================  ======  ==============================================  ==========================================
+   Feature                   Test                Build   Check                                           Cover point
+   ========================  ==================  ======  ==============================================  ==========================================
+   Model                     model               None    Planted satellites, N^4, layouts, checker,      Checker fails a corrupted transform and a
+                                                         schedule replay against the sequencer's table   span of 6,001
+   Registers                 registers           NB      ID, BUILD, masks, RO writes, unmapped SLVERR,   Read accepted in or after the write's
+                                                         ring registers locked while enabled, W1C, irq,  clock
+                                                         read and write in one clock
+   Search, three satellites  basic, wb_basic     NB, WB  Record against model, RECORD interrupt,         One OK record
+                                                         transform order
+   Detection agreement       sweep               NB      Peak position agreement, ratio within 0.1 dB,   200 trials at 40 dB-Hz, 4 codes per
+                                                         transform order                                 snapshot
+   Wideband detection        wb_sweep,           WB      As sweep                                        40 or 200 trials at 40 dB-Hz, 4 codes per
+                             wb_sweep_long                                                               snapshot
+   Search speed              speed, speed_long   NB      Cycles per code per block at T = 1, 8, 9, 16    T above S (17) and T = 64
+                                                         and 17, and at T = 64
+   Transform schedule        speed, speed_long   NB      Transform order of Table 5 at T = 1, 8, 9, 16,  T between S/2 and S, T between S and 2S,
+                                                         17 and 64, and of repeated T = 8 and T = 9      stored spectra reused
+                                                         jobs
+   Wideband schedule         wb_schedule,        WB      Transform order of Table 5 at T = 1, 4, 5 and   T above S (5) and T = 15
+                             wb_t15                      15, and of a repeated T = 1 job
+   Code phase wrap           corners             NB      Peak at 4,999 and across 4,999 to 0             Model peak at 4,999 and at 4,999 or 0
+   Doppler edges, midway     corners             NB      Cells 0 and 41, midway between 22 and 23        Model peak in those cells
+   Strong and weak           corners             NB      Two codes 20 dB apart, T = 4                    Both records OK
+   Zero and constant input   zero_constant,      NB, WB  No detection, ZERO_POWER for all-zero wideband  ZERO_POWER interrupt (wideband)
+                             wb_zero_constant            input
+   Disparate exponents       disparate           NB      T = 4 with loud and quiet blocks                Record OK
+   Back-to-back jobs         back_to_back        NB      Four queued jobs, different codes, slow memory  Chip reads under backpressure
+                                                         on every channel
+   Clipped spectrum reuse    clip_reuse          NB      Both records SATURATED                          A data transform with ``done_sat``
+   Descriptor error          desc_error          NB      DESC_ERROR for SLVERR and one DECERR beat       Jobs before and after are OK
+   Chip error                code_error          NB      CODE_ERROR, next job OK                         SLVERR on the last chip word
+   Bad descriptor            bad_descriptor,     NB, WB  BAD_DESCRIPTOR for T = 0, T above maximum, 127  Every reserved field, both rings of four
+                             wb_limits                   and reserved bits in each word, ring indexes    entries wrap
+                                                         in DESC_INDEX
+   Data unavailable          data_unavailable    NB      Older than OLDEST_EPOCH, across a restart,      A job waiting when capture stops
+                                                         after one-shot, waiting when capture stops
+   Record write error        record_error        NB      HALTED, ERROR, no write while halted, the same  One failed write at entry 1
+                                                         record rewritten after RESUME
+   Result ring full          ring_full           NB      Engine waits until RES_CONS moves               Ring of two entries, wrap
+   Abort                     abort               NB      Idle, after the last transform start and        Each case reached by transform count or
+                                                         during the record write are dropped; mid-       write address
+                                                         search only the target is ABORTED
+   Engine reset              reset_engine        NB      Register access in the first clock, reset       Reset inside a read burst and inside a
+                                                         values, full job after                          record write burst
+   Front-end reset           reset_frontend      NB      CAPTURE_GAP, old epochs dropped, restart at     Reset mid-block, mid-job and while a job
+                                                         the next aligned epoch, first sample at the     waits
+                                                         eighth edge, running job OK, waiting job
+                                                         DATA_UNAVAILABLE
+   Capture modes             capture_modes       NB      One-shot K, CAPTURE_DONE, continuous, stop      A job waiting for blocks being captured
+                                                         drops the partial block
+   Residency                 residency,          NB, WB  Job at OLDEST_EPOCH OK, one older               Pause inside the block overwriting
+                             wb_residency                DATA_UNAVAILABLE, OVERRUN                       OLDEST_EPOCH - 1
+   Wideband limits           wb_limits, wb_t15   WB      T = 16 BAD_DESCRIPTOR, T = 15 OK in continuous  OVERRUN during the T = 15 job
+                                                         capture
+   Every transform           every test          NB, WB  SQNR of 50 dB against ``numpy.fft.fft``, span   Code, data and correlation kinds
+                                                         within the transform speed, transform protocol
+   ========================  ==================  ======  ==============================================  ==========================================
 
-The tests ``speed_long``, ``wb_residency``, ``wb_t15`` and ``wb_sweep`` are
-long and run with the argument ``long``.
+The tests ``speed_long``, ``wb_residency``, ``wb_t15``, ``wb_sweep`` and
+``wb_sweep_long`` are long and run with the argument ``long``.
 
 The top-level tests do not cover CAPTURE_OVERFLOW or an interrupt event that
 meets its W1C clear in the same clock, because neither can be placed from the
 ports at a known clock.
 
-6. Figures
+7. Figures
 ==========
 
-The tests print each figure on a line starting with ``FIGURE:``. Table 7 gives
+The tests print each figure on a line starting with ``FIGURE:``. Table 8 gives
 where each is measured. The default set is measured by ``make test`` through
-``dv/top/run_top_tests.py``, and ``speed_long`` by the same script with the
+``dv/top/run_top_tests.py``, and the long tests by the same script with the
 argument ``long``.
 
-.. table:: Table 7. Figures
+.. table:: Table 8. Figures
 
-   ==================================  =============  ===============================================
-   Figure                              Test           Target
-   ==================================  =============  ===============================================
-   search_cycles_per_block, T = 1      speed,         At most 280,000 cycles per code per block
+   ==================================  ==================  ===============================================
+   Figure                              Test                Target
+   ==================================  ==================  ===============================================
+   search_cycles_per_block, T = 1      speed,              At most 280,000 cycles per code per block
    to 64                               speed_long
-   detection_agreement                 sweep          At least 99 % of 200 trials at 40 dB-Hz
-   peak_to_floor_error_worst           sweep          Within 0.1 dB on every trial
-   transform_sqnr_worst, per kind      every test     At least 50 dB
-   ==================================  =============  ===============================================
+   search_cycles_per_block, wideband   wb_schedule         None, printed for information
+   detection_agreement                 sweep, wb_sweep,    At least 99 % of the trials at 40 dB-Hz (200
+                                       wb_sweep_long       in sweep and wb_sweep_long, 40 in wb_sweep)
+   peak_to_floor_error_worst           sweep, wb_sweep,    Within 0.1 dB on every trial
+                                       wb_sweep_long
+   transform_sqnr_worst, per kind      every test          At least 50 dB
+   transform_cycles_worst, per kind    every test          At most 6,000 (NB) or 27,500 (WB) clocks
+   data_transforms,                    Table 5             Equal to the replay, printed beside it and
+   correlation_transforms                                  beside the plan's count
+   ==================================  ==================  ===============================================
+
+The requirement sets the agreement target on 200 trials. ``wb_sweep`` applies
+the same 99 % to 40 trials, where it allows no miss, so it is a quicker and
+stricter screen than ``wb_sweep_long``, not a measurement of the requirement.
 
 A search is timed from the DESC_PROD write to the write response of its
 record, with all of its blocks captured beforehand and none of its spectra
 stored, and divided by T.
 
-7. Running the tests
+8. Running the tests
 ====================
 
 The tests build the testbench once per build under ``build/top_verify`` with
-Verilator. Table 8 gives the commands.
+Verilator. Table 9 gives the commands.
 
-.. table:: Table 8. Commands
+.. table:: Table 9. Commands
 
    ===================================================  ==============================================
    Command                                              Runs
@@ -306,13 +382,14 @@ Verilator. Table 8 gives the commands.
    ``dv/top/run_top_tests.py``                          The default set
    ``dv/top/run_top_tests.py long``                     The long wideband tests
    ``dv/top/run_top_tests.py sweep --count 200``        The sweep with a given number of trials
+   ``dv/top/run_top_tests.py wb_sweep``                 The short wideband sweep of 40 trials
    ``dv/top/run_top_tests.py --list``                   The list of tests
    ===================================================  ==============================================
 
 A test listed in ``dv/top/known_issues.txt``, one name and reason per line,
 still runs and is reported as KNOWN instead of failing the run.
 
-8. Questions on the specification
+9. Questions on the specification
 =================================
 
 The tests take the following readings where the interface specification

@@ -43,7 +43,8 @@ TOP_TESTS = ["registers", "basic", "corners", "zero_constant", "disparate", "bac
              "clip_reuse", "desc_error", "code_error", "bad_descriptor", "data_unavailable",
              "record_error", "ring_full", "abort", "reset_engine", "reset_frontend",
              "capture_modes", "residency", "speed", "wb_limits", "wb_basic",
-             "wb_zero_constant"]
+             "wb_zero_constant", "tag_gap", "overrun_restart", "unaligned_start",
+             "fe_overflow"]
 SPEED_BLOCKS = [17]
 TRANSFORM_TESTS = list(transform.TESTS)
 DETECT_SIZES = list(detect.SIZES)
@@ -227,8 +228,14 @@ def read_exclusions(errors):
                           % number)
             continue
         pattern, where, reason = parts
+
+        # A suffix such as @else keeps only the points of that kind on the lines
+        kind = None
+        match = re.fullmatch(r"(.+)@(\w+)", where)
+        if match:
+            where, kind = match.groups()
         entry = SimpleNamespace(number=number, pattern=pattern, reason=reason, hits=0,
-                                low=None, high=None, regex=None)
+                                low=None, high=None, regex=None, kind=kind)
         if where.startswith("/") and where.endswith("/") and len(where) > 2:
             entry.regex = re.compile(where[1:-1])
         elif re.fullmatch(r"\d+(-\d+)?", where):
@@ -249,6 +256,8 @@ def excluded(entries, fields, sources):
         if not fnmatch.fnmatch(path, entry.pattern):
             continue
         if entry.low is not None and not entry.low <= line <= entry.high:
+            continue
+        if entry.kind is not None and fields.get("o") != entry.kind:
             continue
         if entry.regex is not None:
             if path not in sources:

@@ -22,6 +22,7 @@ class Build:
         self.ring_blocks = 16 if wideband else 256
         self.max_blocks = 15 if wideband else 64
         self.slots = 4 if wideband else 16
+        self.cells_per_set = 1 if wideband else 7
         self.exclusion = 1 if wideband else 4
         self.chip_words = 160 if wideband else 16
         self.align = 1 if wideband else 4

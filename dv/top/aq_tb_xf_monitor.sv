@@ -38,6 +38,7 @@ module aq_tb_xf_monitor
   int unsigned out_count = 0;
   int first_out_exp = 0;
   longint unsigned last_out_cycle = 0;
+  longint unsigned first_in_cycle[int unsigned];
   bit out_seen[int unsigned];
 
   function automatic void emit(input int unsigned tag, input int unsigned seq, input int unsigned a,
@@ -70,6 +71,7 @@ module aq_tb_xf_monitor
         note($sformatf("XFRESET %0d %0d", cycle, open_seq.size()));
       end
       open_seq.delete();
+      first_in_cycle.delete();
       in_open   = 1'b0;
       in_count  = 0;
       out_count = 0;
@@ -105,6 +107,7 @@ module aq_tb_xf_monitor
                  "transform %0d input index %0d, expected %0d", in_seq, in_lane.index, in_count));
           if (in_count >= 32'(points / LANES))
             fail($sformatf("transform %0d has more than %0d input beats", in_seq, points / LANES));
+          if (in_count == 0) first_in_cycle[in_seq] = cycle;
           emit(TAG_IN, in_seq, 32'(in_lane.index), lane(in_lane.re[0]), lane(in_lane.re[1]), lane(
                in_lane.re[2]), lane(in_lane.re[3]), lane(in_lane.re[4]), lane(in_lane.im[0]), lane(
                in_lane.im[1]), lane(in_lane.im[2]), lane(in_lane.im[3]), lane(in_lane.im[4]));
@@ -139,6 +142,7 @@ module aq_tb_xf_monitor
           fail("transform done with no transform open");
         end else begin
           int unsigned seq;
+          longint unsigned first;
           seq = open_seq.pop_front();
           if (out_count != 32'(points / LANES))
             fail($sformatf(
@@ -157,8 +161,12 @@ module aq_tb_xf_monitor
                  first_out_exp,
                  int'(ctl.out_exp)
                  ));
+          // Span from the first input beat to the last output beat
+          first = first_in_cycle.exists(seq) ? first_in_cycle[seq] : 0;
           emit(TAG_DONE, seq, cycle[31:0], cycle[63:32], int'(ctl.out_exp), 32'(ctl.done_sat),
-               in_count, out_count, first_out_exp, 0, 0, 0, 0);
+               in_count, out_count, first_out_exp, first[31:0], first[63:32], last_out_cycle[31:0],
+               last_out_cycle[63:32]);
+          first_in_cycle.delete(seq);
           if (seq == in_seq) in_open = 1'b0;
           out_count = 0;
           out_seen.delete();

@@ -18,6 +18,9 @@ XF_SQNR_MIN_DB = 50.0
 XF_SCREEN = 64
 XF_MATCH = 0.999
 
+# Transform speed, counted from the first input beat to the last output beat
+XF_CYCLES_MAX = {False: 6000, True: 27500}
+
 TAG_START = 0x58460001
 TAG_IN = 0x58460002
 TAG_OUT = 0x58460003
@@ -94,6 +97,10 @@ class Candidates:
         return None
 
 
+def _cycle(low, high):
+    return (int(low) & 0xFFFFFFFF) | ((int(high) & 0xFFFFFFFF) << 32)
+
+
 class TransformReport:
     def __init__(self):
         self.count = 0
@@ -104,6 +111,8 @@ class TransformReport:
         self.saturated = []
         self.protocol = []
         self.cycles = []
+        self.spans = {}
+        self.sequence = []
 
     def summary(self):
         parts = []
@@ -158,12 +167,26 @@ def check_transforms(path, candidates):
         report.worst[kind] = min(report.worst.get(kind, float("inf")), quality)
         cycles = (int(done[2]) & 0xFFFFFFFF) - (int(start[2]) & 0xFFFFFFFF)
         report.cycles.append(cycles)
+        first_in = _cycle(done[9], done[10])
+        last_out = _cycle(done[11], done[12])
+        if first_in == 0 or last_out < first_in:
+            report.protocol.append("transform %d has no input-to-output span" % seq)
+        else:
+            span = last_out - first_in + 1
+            report.spans[kind] = max(report.spans.get(kind, 0), span)
+        report.sequence.append((seq, kind, label))
         if done[5]:
             report.saturated.append((seq, kind))
         if not quality >= XF_SQNR_MIN_DB:
             report.failures.append("transform %d (%s, %d points) SQNR %.1f dB below %.0f dB" % (
                 seq, kind, 5 * count, quality, XF_SQNR_MIN_DB))
     return report
+
+
+def span_failures(report, wideband):
+    limit = XF_CYCLES_MAX[bool(wideband)]
+    return ["%s transforms take up to %d cycles, above %d" % (kind, span, limit)
+            for kind, span in sorted(report.spans.items()) if span > limit]
 
 
 # -----------------------------------------------------------------------------
@@ -276,16 +299,17 @@ def parse_stdout(text):
 # Dump writer, for the checker's own test
 # -----------------------------------------------------------------------------
 def write_dump(path, transforms):
-    # transforms: (in_exp, x, out_exp, spectrum, saturated) with integer I and Q
+    # transforms: (in_exp, x, out_exp, spectrum, saturated, span) with integer I and Q
     rows = []
-    for seq, (in_exp, x, out_exp, spectrum, saturated) in enumerate(transforms):
+    for seq, (in_exp, x, out_exp, spectrum, saturated, span) in enumerate(transforms):
         count = len(x) // 5
+        first_in = 1000 + 10000 * seq
         rows.append([TAG_START, seq, 0, 0, 0, in_exp] + [0] * 7)
         for kind, values in ((TAG_IN, x), (TAG_OUT, spectrum)):
             for index in range(count):
                 lanes = [values[index + lane * count] for lane in range(5)]
                 rows.append([kind, seq, index] + [int(np.real(v)) for v in lanes]
                             + [int(np.imag(v)) for v in lanes])
-        rows.append([TAG_DONE, seq, 5000, 0, out_exp, int(saturated), count, count, out_exp]
-                    + [0] * 4)
+        rows.append([TAG_DONE, seq, 5000, 0, out_exp, int(saturated), count, count, out_exp,
+                     first_in, 0, first_in + span - 1, 0])
     np.array(rows, dtype=np.int64).astype("<i4").tofile(path)

@@ -13,6 +13,7 @@ import threading
 import time
 from concurrent.futures import ThreadPoolExecutor, as_completed
 from pathlib import Path
+from types import SimpleNamespace
 
 # One BLAS thread: the machine is shared, and threaded BLAS spins on small vectors
 for _name in ("OPENBLAS_NUM_THREADS", "OMP_NUM_THREADS", "MKL_NUM_THREADS"):
@@ -26,6 +27,7 @@ sys.path.insert(0, str(REPO / "dv" / "top"))
 
 import aq_model as model  # noqa: E402
 import aq_scenario as scenario  # noqa: E402
+import aq_schedule as schedule  # noqa: E402
 import aq_top_check as check  # noqa: E402
 
 # -----------------------------------------------------------------------------
@@ -37,8 +39,11 @@ SWEEP_CN0 = 40.0
 SWEEP_COUNT = 200
 SWEEP_CODES_PER_SNAPSHOT = 4
 SWEEP_SATELLITES = 6
-SPEED_BLOCKS = (1, 8, 16, 17)
+SPEED_BLOCKS = (1, 8, 9, 16, 17)
 SPEED_BLOCKS_LONG = (64,)
+SPEED_REPEATED = (8, 9)
+WB_SCHEDULE_BLOCKS = (4, 5)
+WB_SWEEP_COUNT = 40
 
 # -----------------------------------------------------------------------------
 # Registers
@@ -598,7 +603,8 @@ class Case:
                 seen.add(key)
                 for sign in (-1, 1):
                     word = model.offset_word(job.desc.centre_freq, sign, build)
-                    candidates.add("data:%d" % key[1], model.wipe_off(block, word, build))
+                    candidates.add("data:%d:%d:%08x" % (key[1], sign, key[2]),
+                                   model.wipe_off(block, word, build))
         dump = self.folder / "xf.bin"
         if not dump.exists():
             if expect_transforms:
@@ -618,6 +624,11 @@ class Case:
         for kind, value in sorted(report.worst.items()):
             outcome.figure("transform_sqnr_worst_%s %s %.1f dB (limit %.0f dB)" % (
                 kind, build.name, value, check.XF_SQNR_MIN_DB))
+        for kind, span in sorted(report.spans.items()):
+            outcome.figure("transform_cycles_worst_%s %s %d (target <= %d)" % (
+                kind, build.name, span, check.XF_CYCLES_MAX[build.wideband]))
+        for line in check.span_failures(report, build.wideband):
+            outcome.fail(line)
         if not self.ctx.keep:
             dump.unlink()
 
@@ -680,6 +691,68 @@ class Case:
             outcome.note("  expected %r" % job.expected)
         if job.result is not None:
             job.result.drop_grid()
+
+    # Transform order of every OK job against the slot tags of the schedule
+    def check_schedule(self, outcome, per_job=True):
+        report = self.transforms
+        build = self.build
+        if report is None:
+            outcome.fail("schedule: no transform report")
+            return
+        jobs = [j for j in self.host.jobs if j.status == model.OK]
+        if self.host.segment or any(j.status == model.ABORTED for j in self.host.jobs):
+            raise ValueError("the schedule check takes one reset segment and no abort")
+        tags = schedule.SlotTags(build)
+        expected = [tags.job(j.desc.start_epoch, j.desc.blocks, j.desc.centre_freq)
+                    for j in jobs]
+
+        # The code transform opens each job
+        seen = []
+        for _, kind, label in report.sequence:
+            if kind == schedule.CODE:
+                seen.append([])
+            elif not seen:
+                outcome.fail("schedule: %s transform before the first code transform" % kind)
+                return
+            if kind == schedule.DATA:
+                epoch, sign = label.split(":")[1:3]
+                seen[-1].append((kind, (int(epoch), int(sign))))
+            else:
+                seen[-1].append((kind, None))
+        if len(seen) != len(jobs):
+            outcome.fail("schedule: %d code transforms for %d OK jobs" % (len(seen), len(jobs)))
+            return
+
+        totals = [0, 0, 0, 0]
+        for job, want, got in zip(jobs, expected, seen):
+            blocks = job.desc.blocks
+            data = schedule.data_count(got)
+            correlations = schedule.correlation_count(got)
+            data_want = schedule.data_count(want)
+            correlations_want = schedule.correlation_count(want)
+            bound = schedule.plan_data_bound(blocks, build)
+            for k, value in enumerate((data, data_want, correlations, correlations_want)):
+                totals[k] += value
+            if per_job:
+                outcome.figure("data_transforms %s T=%d %d (schedule %d, plan %s%d)%s" % (
+                    build.name, blocks, data, data_want,
+                    "at most " if build.slots < blocks < 2 * build.slots else "", bound,
+                    job.label and ", " + job.label))
+                outcome.figure("correlation_transforms %s T=%d %d (schedule %d)" % (
+                    build.name, blocks, correlations, correlations_want))
+            if data != data_want or correlations != correlations_want:
+                outcome.fail("schedule: %s ran %d data and %d correlation transforms, expected "
+                             "%d and %d" % (job.describe(), data, correlations, data_want,
+                                            correlations_want))
+            elif got != want:
+                where = next(k for k, pair in enumerate(zip(got, want)) if pair[0] != pair[1])
+                outcome.fail("schedule: %s transform %d is %s %s, expected %s %s" % (
+                    job.describe(), where, got[where][0], got[where][1] or "",
+                    want[where][0], want[where][1] or ""))
+        if not per_job:
+            outcome.figure("data_transforms %s %s %d in %d jobs (schedule %d), correlation %d "
+                           "(schedule %d)" % (build.name, self.name, totals[0], len(jobs),
+                                              totals[1], totals[2], totals[3]))
 
     def record_cycle(self, job):
         for burst in self.log.writes:
@@ -758,7 +831,47 @@ def test_model(ctx):
         if not zero.zero_power or zero.detect or zero.peak != 0.0:
             outcome.fail("%s: zero input" % build.name)
     check_checker(ctx, outcome)
+    check_schedule_model(outcome)
     return outcome
+
+
+def check_schedule_model(outcome):
+    # The slot tag model must give the closed form of the sequencer's table
+    for wideband in (False, True):
+        build = model.build_of(wideband)
+        for blocks in range(1, build.max_blocks + 1):
+            order = schedule.SlotTags(build).job(0, blocks, 0)
+            data = schedule.data_count(order)
+            if data != schedule.table_data_count(blocks, build) \
+                    or schedule.correlation_count(order) != model.CELLS * blocks:
+                outcome.fail("%s T=%d: slot model gives %d data transforms, table %d" % (
+                    build.name, blocks, data, schedule.table_data_count(blocks, build)))
+            tags = schedule.SlotTags(build)
+            tags.job(0, blocks, 0)
+            again = schedule.data_count(tags.job(0, blocks, 0))
+            if 2 * blocks <= build.slots and again:
+                outcome.fail("%s T=%d: %d data transforms with every spectrum stored" % (
+                    build.name, blocks, again))
+
+    # The order check must pass the replay itself and fail an extra or a swapped data transform
+    build = model.build_of(False)
+    centre = scenario.centre_word(build)
+    host = SimpleNamespace(segment=0, jobs=[
+        SimpleNamespace(status=model.OK, desc=model.Descriptor(0, 2, centre, RATIO_DEFAULT, 0, 0),
+                        label="", describe=lambda: "T=2 job")])
+    order = schedule.SlotTags(build).job(0, 2, centre)
+    sequence = [(k, kind, "data:%d:%d:%08x" % (item[0], item[1], centre) if item else kind)
+                for k, (kind, item) in enumerate(order)]
+    extra = sequence[:2] + [sequence[1]] + sequence[2:]
+    swapped = sequence[:1] + [sequence[2], sequence[1]] + sequence[3:]
+    for name, trial, failing in (("replay", sequence, False), ("extra data", extra, True),
+                                 ("swapped data", swapped, True)):
+        probe = Outcome("schedule probe")
+        fake = SimpleNamespace(transforms=SimpleNamespace(sequence=trial), build=build,
+                               host=host, name="probe")
+        Case.check_schedule(fake, probe)
+        if bool(probe.failures) != failing:
+            outcome.fail("schedule check on the %s: failures %s" % (name, probe.failures))
 
 
 def check_checker(ctx, outcome):
@@ -774,19 +887,19 @@ def check_checker(ctx, outcome):
     noise_input = np.rint(rng.normal(0, 2 ** 16, build.points)
                           + 1j * rng.normal(0, 2 ** 16, build.points))
     transforms = []
-    for x in (code_input, data_input, noise_input):
+    for x, span in ((code_input, 5000), (data_input, 6000), (noise_input, 5999)):
         exact = np.fft.fft(x) / 2 ** 4
-        transforms.append((-2, x, -2 + 4, np.rint(exact), 0))
+        transforms.append((-2, x, -2 + 4, np.rint(exact), 0, span))
     broken = np.rint(np.fft.fft(noise_input) / 2 ** 4)
     broken[17] += 2 ** 24
-    transforms.append((0, noise_input, 4, broken, 1))
+    transforms.append((0, noise_input, 4, broken, 1, 6001))
     path = ctx.root / "checker_dump.bin"
     check.write_dump(path, transforms)
     candidates = check.Candidates()
     candidates.add("code:2", model.code_replica(bits, build))
     for sign in (-1, 1):
-        candidates.add("data:0", model.wipe_off(block, model.offset_word(centre, sign, build),
-                                                build))
+        candidates.add("data:0:%d:%08x" % (sign, centre),
+                       model.wipe_off(block, model.offset_word(centre, sign, build), build))
     report = check.check_transforms(path, candidates)
     if report.count != 4 or report.kinds != {"code": 1, "data": 1, "correlation": 2}:
         outcome.fail("checker counted %d transforms as %s" % (report.count, report.kinds))
@@ -796,6 +909,13 @@ def check_checker(ctx, outcome):
         outcome.fail("checker saturation list %s" % report.saturated)
     if min(report.worst["code"], report.worst["data"]) < 90.0:
         outcome.fail("checker worst SQNR %s for exact transforms" % report.worst)
+    spans = check.span_failures(report, False)
+    if report.spans != {"code": 5000, "data": 6000, "correlation": 6001} or len(spans) != 1 \
+            or not spans[0].startswith("correlation"):
+        outcome.fail("checker transform spans %s, failures %s" % (report.spans, spans))
+    labels = [label for _, _, label in report.sequence]
+    if labels[:2] != ["code:2", "data:0:1:%08x" % centre]:
+        outcome.fail("checker transform labels %s" % labels)
     path.unlink()
 
 
@@ -928,6 +1048,7 @@ def test_basic(ctx, wideband=False):
             outcome.fail("cover point: no %s transform recognised" % ", ".join(sorted(missing)))
     if case.log is not None:
         case.check_records(outcome)
+        case.check_schedule(outcome)
         job = host.jobs[0]
         if job.record is not None and job.result is not None:
             sat = sats[0]
@@ -973,13 +1094,14 @@ def sweep_batch(ctx, index, snapshots, prns, codes, seed, wideband, cn0):
     case.run(outcome)
     if case.log is not None:
         case.check_records(outcome)
+        case.check_schedule(outcome, per_job=False)
     return outcome, case
 
 
-def test_sweep(ctx, wideband=False):
-    name = "wb_sweep" if wideband else "sweep"
+def test_sweep(ctx, wideband=False, count=SWEEP_COUNT, name=None):
+    name = name or ("wb_sweep" if wideband else "sweep")
     outcome = Outcome(name)
-    count = ctx.count
+    count = ctx.count or count
     per = SWEEP_CODES_PER_SNAPSHOT
     snapshots = (count + per - 1) // per
     batches = max(1, min(ctx.batches, snapshots))
@@ -1078,6 +1200,7 @@ def test_speed(ctx, lengths=None, name="speed"):
     values = scenario.stream(build, sats, total, seed=21)
     host.setup()
     code = host.code(sats[1].prn)
+    other = host.code(sats[0].prn)
     host.one_shot(values)
     marks = []
     epoch = 0
@@ -1086,11 +1209,17 @@ def test_speed(ctx, lengths=None, name="speed"):
         jobs = host.submit(host.descriptor(epoch, blocks, code), label="T=%d" % blocks)
         host.wait_records(job_budget(build, blocks))
         marks.append((blocks, mark, jobs[0]))
+
+        # Same blocks with another code, so the stored spectra are used again. Not timed.
+        if blocks in SPEED_REPEATED:
+            host.submit(host.descriptor(epoch, blocks, other), label="repeated, other code")
+            host.wait_records(job_budget(build, blocks))
         epoch += blocks
     case.run(outcome)
     if case.log is None:
         return outcome
     case.check_records(outcome)
+    case.check_schedule(outcome)
     for blocks, mark, job in marks:
         start = case.log.marks.get(mark)
         end = case.record_cycle(job)
@@ -1404,6 +1533,47 @@ def test_wb_t15(ctx):
     case.run(outcome)
     if case.log is not None:
         case.check_records(outcome)
+        case.check_schedule(outcome)
+    return outcome
+
+
+def test_wb_schedule(ctx):
+    outcome = Outcome("wb_schedule")
+    case = new_case(ctx, "wb_schedule", True)
+    host = case.host
+    build = case.build
+    total = sum(WB_SCHEDULE_BLOCKS) + 1
+    sats = satellites_basic(build, cn0=45.0)
+    values = scenario.stream(build, sats, total, seed=93)
+    host.setup()
+    codes = [host.code(sats[0].prn), host.code(sats[1].prn)]
+    host.one_shot(values)
+    marks = []
+    epoch = 0
+    for blocks in WB_SCHEDULE_BLOCKS:
+        mark = host.mark()
+        jobs = host.submit(host.descriptor(epoch, blocks, codes[0]), label="T=%d" % blocks)
+        host.wait_records(job_budget(build, blocks))
+        marks.append((blocks, mark, jobs[0]))
+        epoch += blocks
+
+    # Both spectra of a T = 1 block stay stored for the next code
+    host.submit([host.descriptor(epoch, 1, codes[0]), host.descriptor(epoch, 1, codes[1])],
+                label=["T=1", "T=1 repeated, other code"])
+    host.wait_records(job_budget(build, 2))
+    case.run(outcome)
+    if case.log is None:
+        return outcome
+    case.check_records(outcome)
+    case.check_schedule(outcome)
+    for blocks, mark, job in marks:
+        start = case.log.marks.get(mark)
+        end = case.record_cycle(job)
+        if start is None or end is None:
+            outcome.fail("T=%d: no record to time" % blocks)
+            continue
+        outcome.figure("search_cycles_per_block wb T=%d %.0f (no target)" % (
+            blocks, (end - start) / blocks))
     return outcome
 
 
@@ -1937,7 +2107,7 @@ TESTS = [
     ("capture_modes", test_capture_modes, False, "one-shot, continuous, stop, waiting job"),
     ("residency", test_residency, False, "ring wrap, OLDEST_EPOCH and one older, overrun"),
     ("tag_gap", test_tag_gap, False, "stored spectra dropped by a front-end reset"),
-    ("speed", test_speed, False, "search cycles per block at T = 1, 8, 16, 17"),
+    ("speed", test_speed, False, "search cycles per block at T = 1, 8, 9, 16, 17"),
     ("speed_long", lambda ctx: test_speed(ctx, SPEED_BLOCKS_LONG, "speed_long"), True,
      "search cycles per block at T = 64"),
     ("sweep", test_sweep, False, "detection agreement at 40 dB-Hz"),
@@ -1946,8 +2116,17 @@ TESTS = [
     ("wb_zero_constant", lambda ctx: test_constant(ctx, True), False, "wideband zero input"),
     ("wb_residency", lambda ctx: test_residency(ctx, True), True, "wideband ring wrap"),
     ("wb_t15", test_wb_t15, True, "wideband T=15 in continuous capture"),
-    ("wb_sweep", lambda ctx: test_sweep(ctx, True), True, "wideband detection sweep"),
+    ("wb_schedule", test_wb_schedule, False, "wideband T = 4, 5 and a stored T = 1"),
+    ("wb_sweep", lambda ctx: test_sweep(ctx, True, WB_SWEEP_COUNT), True,
+     "wideband detection sweep, %d trials" % WB_SWEEP_COUNT),
+    ("wb_sweep_long", lambda ctx: test_sweep(ctx, True, SWEEP_COUNT, "wb_sweep_long"), True,
+     "wideband detection sweep, %d trials" % SWEEP_COUNT),
 ]
+
+# Capture and snapshot tests live in their own file and use the helpers above
+import top_capture_tests  # noqa: E402
+
+TESTS += top_capture_tests.tests(sys.modules[__name__])
 
 
 class Context:
@@ -1984,8 +2163,8 @@ def main():
     parser.add_argument("--list", action="store_true")
     parser.add_argument("--build-dir", type=Path, default=REPO / "build" / "top_verify")
     parser.add_argument("--seed", type=int, default=SIM_SEED)
-    parser.add_argument("--count", type=int, default=SWEEP_COUNT,
-                        help="detection sweep trials")
+    parser.add_argument("--count", type=int, default=None,
+                        help="detection sweep trials, in place of each sweep's own")
     parser.add_argument("--batches", type=int, default=4, help="sweep simulations")
     parser.add_argument("--jobs", type=int, default=2, help="parallel simulations (at most 2)")
     parser.add_argument("--speed-blocks", type=lambda s: [int(x) for x in s.split(",")],
