@@ -224,6 +224,10 @@ Each data lane keeps its own 32-bit phase, started at (j N/5) F mod 2^32 plus
 2^21 and stepped by F = CENTRE_FREQ + F_off or - F_off per beat. The start
 values are formed with shifts and adds (N/5 = 125 N1). Because of the 2^21
 start offset, the top 10 phase bits are the table index rounded to nearest.
+The phase is held as two 16-bit halves, and the carry out of the low half is
+added to the high half one beat later, so no 32-bit add follows the
+frequency register. The pending carry is added back to the top 10 bits
+before the table lookup, which leaves the index sequence unchanged.
 
 The table has 1,024 entries of round(2^15 cos(2 pi k / 1024)) and
 round(2^15 sin(2 pi k / 1024)), clipped to +-32,767. The symmetric clip

@@ -277,6 +277,14 @@ and the shift choice are all registered.
    T5      Next shift registered, next pass loaded
    ======  ==================================================================
 
+The kernel latency lies between S7 and T0. Every multiplier in the kernels
+spans three stages: a carry-save tree of the partial products, the add of
+the low half of the product and the add of the high half with the
+registered carry. A twiddle multiply adds two stages, which form the real
+and imaginary sums in two halves in the same way, and the conjugate and
+unit-twiddle select follows the high half. The latency of each kernel is
+listed in the kernel testbench description.
+
 8. Cycle counts
 ===============
 
@@ -291,13 +299,13 @@ figures include the latency of the kernels.
    ===========  ================  ============================  ======
    Points       Butterfly clocks  First input to last output    Limit
    ===========  ================  ============================  ======
-   5,000        5,250             5,361                         6,000
-   20,000       26,000            26,135                        27,500
+   5,000        5,250             5,374                         6,000
+   20,000       26,000            26,150                        27,500
    ===========  ================  ============================  ======
 
 The difference is the drain at the pass boundaries and the latency of the
 last pass. With the next start in the ``done`` cycle, the same tests measured
-a start every 5,362 cycles at 5,000 points and every 26,136 cycles at 20,000
+a start every 5,375 cycles at 5,000 points and every 26,151 cycles at 20,000
 points. Bubbles on ``in_lane`` lengthen only the first pass. The accuracy
 figures of the same tests are in the transform verification document.
 

@@ -42,22 +42,38 @@ module aq_replica_carrier
   // Phase and sample position
   // ---------------------------------------------------------------------------
   // The phase starts half a table step ahead, so its top bits are the
-  // rounded table index.
-  logic [       PHASE_W-1:0] phase;
+  // rounded table index. It is held as two halves, and the carry out of the
+  // low half reaches the high half one advance later, which keeps a 32-bit
+  // add off the frequency path. The table index adds the pending carry back.
+  localparam int HALF_W = PHASE_W / 2;
+  localparam int INDEX_LOW = PHASE_W - TABLE_INDEX_W - HALF_W;
+
+  logic [        HALF_W-1:0] phase_high;
+  logic [        HALF_W-1:0] phase_low;
+  logic                      phase_carry;
+  logic [ TABLE_INDEX_W-1:0] phase_index;
   logic [SAMPLE_INDEX_W-1:0] sample_index;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      phase        <= '0;
+      phase_high   <= '0;
+      phase_low    <= '0;
+      phase_carry  <= 1'b0;
       sample_index <= '0;
     end else if (init) begin
-      phase        <= start_phase;
+      phase_high   <= start_phase[PHASE_W-1:HALF_W];
+      phase_low    <= start_phase[HALF_W-1:0];
+      phase_carry  <= 1'b0;
       sample_index <= start_sample;
     end else if (advance) begin
-      phase        <= phase + frequency;
+      {phase_carry, phase_low} <= {1'b0, phase_low} + {1'b0, frequency[HALF_W-1:0]};
+      phase_high <= phase_high + frequency[PHASE_W-1:HALF_W] + HALF_W'(phase_carry);
       sample_index <= sample_index + 1'b1;
     end
   end
+
+  assign phase_index = phase_high[HALF_W-1:INDEX_LOW] +
+      TABLE_INDEX_W'(phase_carry && (&phase_high[INDEX_LOW-1:0]));
 
   assign word_done = (sample_index == LAST_SAMPLE);
 
@@ -96,8 +112,8 @@ module aq_replica_carrier
   always_ff @(posedge clk) begin
     stage0_i        <= sample_i;
     stage0_q        <= sample_q;
-    stage0_quadrant <= phase[PHASE_W-1-:2];
-    stage0_fine     <= phase[PHASE_W-3-:TABLE_INDEX_W-2];
+    stage0_quadrant <= phase_index[TABLE_INDEX_W-1-:2];
+    stage0_fine     <= phase_index[TABLE_INDEX_W-3:0];
     stage1_i        <= stage0_i;
     stage1_q        <= stage0_q;
     stage1_quadrant <= stage0_quadrant;

@@ -21,7 +21,9 @@ module aq_xf_cmul #(
   import aq_pkg::COEF_W;
 
   localparam int PRODUCT_W = DATA_W + COEF_W - DROP_W;
-  localparam int MUL_LATENCY = 2;
+  localparam int MUL_LATENCY = 3;
+  localparam int LOW_W = OUT_W / 2;
+  localparam int HIGH_W = OUT_W - LOW_W;
 
   // Twiddles carry COEF_W-1 fraction bits, the products keep that many minus
   // DROP_W, and a bypassed value is moved to the same weight.
@@ -39,6 +41,22 @@ module aq_xf_cmul #(
   logic signed [DATA_W-1:0] bypass_im;
   logic conjugate_d;
   logic unity_d;
+  logic [OUT_W-1:0] wide_rr;
+  logic [OUT_W-1:0] wide_ii;
+  logic [OUT_W-1:0] wide_ri;
+  logic [OUT_W-1:0] wide_ir;
+  logic [LOW_W:0] re_sum_low;
+  logic [LOW_W:0] re_difference_low;
+  logic [LOW_W:0] im_sum_low;
+  logic [LOW_W:0] im_difference_low;
+  logic [HIGH_W-1:0] rr_high;
+  logic [HIGH_W-1:0] ii_high;
+  logic [HIGH_W-1:0] ri_high;
+  logic [HIGH_W-1:0] ir_high;
+  logic [HIGH_W-1:0] re_sum_high;
+  logic [HIGH_W-1:0] re_difference_high;
+  logic [HIGH_W-1:0] im_sum_high;
+  logic [HIGH_W-1:0] im_difference_high;
 
   // ---------------------------------------------------------------------------
   // Products
@@ -92,7 +110,7 @@ module aq_xf_cmul #(
   // ---------------------------------------------------------------------------
   aq_xf_delay #(
       .WIDTH(2 * DATA_W + 2),
-      .DEPTH(MUL_LATENCY)
+      .DEPTH(MUL_LATENCY + 1)
   ) u_bypass_delay (
       .clk     (clk),
       .in_data ({in_re, in_im, in_conjugate, in_unity}),
@@ -100,20 +118,52 @@ module aq_xf_cmul #(
   );
 
   // ---------------------------------------------------------------------------
-  // Sums
+  // Sums, low halves
   // ---------------------------------------------------------------------------
-  // A conjugated twiddle only flips the sign of its imaginary part, which is
-  // folded into the add and subtract here.
+  // Both signs are formed and the conjugate flag picks one at the end. Each
+  // sum is split in two halves with the carry registered in between, so that
+  // no full-width add shares a stage with the select. A difference adds the
+  // complement, and its low half takes the one.
+  assign wide_rr = OUT_W'(product_rr);
+  assign wide_ii = OUT_W'(product_ii);
+  assign wide_ri = OUT_W'(product_ri);
+  assign wide_ir = OUT_W'(product_ir);
+
+  always_ff @(posedge clk) begin
+    re_sum_low <= (LOW_W + 1)'(wide_rr[LOW_W-1:0]) + (LOW_W + 1)'(wide_ii[LOW_W-1:0]);
+    re_difference_low <= (LOW_W + 1)'(wide_rr[LOW_W-1:0]) + {1'b0, ~wide_ii[LOW_W-1:0]} +
+        (LOW_W + 1)'(1);
+    im_sum_low <= (LOW_W + 1)'(wide_ir[LOW_W-1:0]) + (LOW_W + 1)'(wide_ri[LOW_W-1:0]);
+    im_difference_low <= (LOW_W + 1)'(wide_ir[LOW_W-1:0]) + {1'b0, ~wide_ri[LOW_W-1:0]} +
+        (LOW_W + 1)'(1);
+    rr_high <= wide_rr[OUT_W-1:LOW_W];
+    ii_high <= wide_ii[OUT_W-1:LOW_W];
+    ri_high <= wide_ri[OUT_W-1:LOW_W];
+    ir_high <= wide_ir[OUT_W-1:LOW_W];
+  end
+
+  // ---------------------------------------------------------------------------
+  // Sums, high halves
+  // ---------------------------------------------------------------------------
+  assign re_sum_high = rr_high + ii_high + HIGH_W'(re_sum_low[LOW_W]);
+  assign re_difference_high = rr_high + ~ii_high + HIGH_W'(re_difference_low[LOW_W]);
+  assign im_sum_high = ir_high + ri_high + HIGH_W'(im_sum_low[LOW_W]);
+  assign im_difference_high = ir_high + ~ri_high + HIGH_W'(im_difference_low[LOW_W]);
+
+  // ---------------------------------------------------------------------------
+  // Bypass and conjugate select
+  // ---------------------------------------------------------------------------
+  // A conjugated twiddle only flips the sign of its imaginary part.
   always_ff @(posedge clk) begin
     if (unity_d) begin
       out_re <= OUT_W'(bypass_re) <<< BYPASS_SHIFT;
       out_im <= OUT_W'(bypass_im) <<< BYPASS_SHIFT;
     end else if (conjugate_d) begin
-      out_re <= OUT_W'(product_rr) + OUT_W'(product_ii);
-      out_im <= OUT_W'(product_ir) - OUT_W'(product_ri);
+      out_re <= {re_sum_high, re_sum_low[LOW_W-1:0]};
+      out_im <= {im_difference_high, im_difference_low[LOW_W-1:0]};
     end else begin
-      out_re <= OUT_W'(product_rr) - OUT_W'(product_ii);
-      out_im <= OUT_W'(product_ir) + OUT_W'(product_ri);
+      out_re <= {re_difference_high, re_difference_low[LOW_W-1:0]};
+      out_im <= {im_sum_high, im_sum_low[LOW_W-1:0]};
     end
   end
 

@@ -1,5 +1,5 @@
 // =============================================================================
-// aq_xf_mul.sv  Two-stage signed multiplier with rounded product
+// aq_xf_mul.sv  Three-stage signed multiplier with rounded product
 // =============================================================================
 
 module aq_xf_mul #(
@@ -15,41 +15,110 @@ module aq_xf_mul #(
 
   import aq_pkg::COEF_W;
 
-  // The coefficient is split in a signed high and an unsigned low part, so
-  // that each stage holds a short multiply or one add. The low partial product
-  // is floored to the high part's weight and the rounding constant joins the
-  // final add, which keeps the result exact for DROP_W >= 10:
-  // out = floor((in_data * in_coef + 2^(DROP_W-1)) / 2^DROP_W).
-  localparam int SPLIT_W = 9;
-  localparam int HIGH_COEF_W = COEF_W - SPLIT_W;
-  localparam int HIGH_W = DATA_W + HIGH_COEF_W;
-  localparam int LOW_W = DATA_W + SPLIT_W + 2;
-  localparam int LOW_KEEP_W = LOW_W - SPLIT_W;
-  localparam int SUM_W = HIGH_W + 1;
-  localparam int ROUND_HALF = 1 << (DROP_W - 1 - SPLIT_W);
+  // out = floor((in_data * in_coef + 2^(DROP_W-1)) / 2^DROP_W), kept to OUT_W
+  // bits. Only the low SUM_W bits of the product reach the output, so the
+  // whole datapath works modulo 2^SUM_W. One row per coefficient bit plus a
+  // constant row go through a carry-save tree in the first stage, and the
+  // final add is split at LOW_W with the carry registered in between.
+  localparam int SUM_W = DROP_W + OUT_W;
+  localparam int ROWS = COEF_W + 1;
+  localparam int LEVELS = tree_levels(ROWS);
+  localparam int LOW_W = (SUM_W / 2 > DROP_W) ? SUM_W / 2 : DROP_W + 1;
+  localparam int HIGH_W = SUM_W - LOW_W;
+  localparam int KEEP_W = LOW_W - DROP_W;
 
-  if (DROP_W <= SPLIT_W || DROP_W > 30) begin : g_bad_drop
-    $error("aq_xf_mul: DROP_W must lie in 10 .. 30");
+  typedef logic [SUM_W-1:0] row_t;
+
+  // Rows left after a number of 3:2 levels
+  function automatic int rows_after(input int levels);
+    int count;
+    count = ROWS;
+    for (int level = 0; level < levels; level++) begin
+      count = count - count / 3;
+    end
+    return count;
+  endfunction
+
+  function automatic int tree_levels(input int rows);
+    int count;
+    int levels;
+    count  = rows;
+    levels = 0;
+    while (count > 2) begin
+      count = count - count / 3;
+      levels++;
+    end
+    return levels;
+  endfunction
+
+  if (DROP_W < 1 || DROP_W > 30 || OUT_W < 2 || HIGH_W < 1) begin : g_bad_width
+    $error("aq_xf_mul: DROP_W must lie in 1 .. 30 and OUT_W must be at least 2");
   end
 
-  logic signed [HIGH_COEF_W-1:0] coef_high;
-  logic signed [SPLIT_W:0] coef_low;
-  logic signed [HIGH_W-1:0] partial_high;
-  logic signed [LOW_KEEP_W-1:0] partial_low;
+  row_t data_wide;
+  row_t tree[LEVELS+1][ROWS];
+  row_t sum_s1;
+  row_t carry_s1;
+  logic [KEEP_W:0] low_s2;
+  logic [HIGH_W-1:0] sum_high_s2;
+  logic [HIGH_W-1:0] carry_high_s2;
 
-  assign coef_high = in_coef[COEF_W-1:SPLIT_W];
-  assign coef_low  = {1'b0, in_coef[SPLIT_W-1:0]};
+  // ---------------------------------------------------------------------------
+  // Partial product rows and carry-save tree
+  // ---------------------------------------------------------------------------
+  // The sign row adds -2^(COEF_W-1) in_data as the complement plus one, and
+  // the one joins the rounding constant in the last row.
+  assign data_wide = SUM_W'(in_data);
 
-  // Partial products
-  always_ff @(posedge clk) begin
-    partial_high <= HIGH_W'(in_data) * HIGH_W'(coef_high);
-    partial_low  <= LOW_KEEP_W'((LOW_W'(in_data) * LOW_W'(coef_low)) >>> SPLIT_W);
+  always_comb begin
+    for (int bit_index = 0; bit_index < COEF_W - 1; bit_index++) begin
+      tree[0][bit_index] = in_coef[bit_index] ? data_wide << bit_index : '0;
+    end
+    tree[0][COEF_W-1] = in_coef[COEF_W-1] ? ~data_wide << (COEF_W - 1) : '0;
+    tree[0][COEF_W]   = (row_t'(in_coef[COEF_W-1]) << (COEF_W - 1)) + (row_t'(1) << (DROP_W - 1));
+
+    for (int level = 0; level < LEVELS; level++) begin
+      for (int row = 0; row < ROWS; row++) begin
+        tree[level+1][row] = '0;
+      end
+
+      // 3:2 groups
+      for (int group = 0; group < rows_after(level) / 3; group++) begin
+        tree[level+1][2*group] = tree[level][3*group] ^ tree[level][3*group+1] ^
+            tree[level][3*group+2];
+        tree[level+1][2*group+1] = ((tree[level][3*group] & tree[level][3*group+1]) |
+                                    (tree[level][3*group] & tree[level][3*group+2]) |
+                                    (tree[level][3*group+1] & tree[level][3*group+2])) << 1;
+      end
+
+      // Rows left over pass through
+      for (int rest = 0; rest < rows_after(level) % 3; rest++) begin
+        tree[level+1][2*(rows_after(level)/3)+rest] = tree[level][3*(rows_after(level)/3)+rest];
+      end
+    end
   end
 
-  // Sum and scale
   always_ff @(posedge clk) begin
-    out_product <= OUT_W'((SUM_W'(partial_high) + SUM_W'(partial_low) + SUM_W'(ROUND_HALF)) >>>
-                          (DROP_W - SPLIT_W));
+    sum_s1   <= tree[LEVELS][0];
+    carry_s1 <= tree[LEVELS][1];
+  end
+
+  // ---------------------------------------------------------------------------
+  // Low half add
+  // ---------------------------------------------------------------------------
+  // Bits below DROP_W only feed the carry, so they are not kept.
+  always_ff @(posedge clk) begin
+    low_s2 <= (KEEP_W + 1)'(((LOW_W + 1)'(sum_s1[LOW_W-1:0]) +
+                             (LOW_W + 1)'(carry_s1[LOW_W-1:0])) >> DROP_W);
+    sum_high_s2 <= sum_s1[SUM_W-1:LOW_W];
+    carry_high_s2 <= carry_s1[SUM_W-1:LOW_W];
+  end
+
+  // ---------------------------------------------------------------------------
+  // High half add
+  // ---------------------------------------------------------------------------
+  always_ff @(posedge clk) begin
+    out_product <= {sum_high_s2 + carry_high_s2 + HIGH_W'(low_s2[KEEP_W]), low_s2[KEEP_W-1:0]};
   end
 
 endmodule

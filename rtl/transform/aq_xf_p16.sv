@@ -58,7 +58,7 @@ module aq_xf_p16 #(
   localparam int MINUS_W = W2 + COEF_W - (COEF_COS_MINUS_SIN_FRAC - FRAC_W);
   localparam int PLUS_W = W2 + COEF_W - (COEF_COS_PLUS_SIN_FRAC - FRAC_W);
 
-  localparam int WINO_LATENCY = 6;
+  localparam int WINO_LATENCY = 7;
   localparam int ROUND_LATENCY = 2;
   localparam int LATENCY = 2 + WINO_LATENCY + 1 + ROUND_LATENCY;
 
@@ -96,6 +96,8 @@ module aq_xf_p16 #(
   logic signed [W2-1:0] zp0_s4[2];
   logic signed [W2-1:0] z0_s5[2];
   logic signed [W2-1:0] zp0_s5[2];
+  logic signed [W2-1:0] z0_s6[2];
+  logic signed [W2-1:0] zp0_s6[2];
 
   logic signed [ROT_W-1:0] y0[2];
   logic signed [ROT_W-1:0] y1[2];
@@ -287,6 +289,8 @@ module aq_xf_p16 #(
     zp0_s4 <= zp0_s3;
     z0_s5  <= z0_s4;
     zp0_s5 <= zp0_s4;
+    z0_s6  <= z0_s5;
+    zp0_s6 <= zp0_s5;
   end
 
   // ---------------------------------------------------------------------------
@@ -294,8 +298,8 @@ module aq_xf_p16 #(
   // ---------------------------------------------------------------------------
   always_ff @(posedge clk) begin
     for (int part = 0; part < 2; part++) begin
-      y0[part]      <= ROT_W'(z0_s5[part]) <<< FRAC_W;
-      yp0[part]     <= ROT_W'(zp0_s5[part]) <<< FRAC_W;
+      y0[part]      <= ROT_W'(z0_s6[part]) <<< FRAC_W;
+      yp0[part]     <= ROT_W'(zp0_s6[part]) <<< FRAC_W;
       y2[part]      <= ROT_W'(w8_product[part][0]);
       yp2_neg[part] <= ROT_W'(w8_product[part][1]);
     end

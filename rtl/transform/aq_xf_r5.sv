@@ -28,13 +28,13 @@ module aq_xf_r5 #(
 
   localparam int FRAC_W = 5;
   localparam int WINO_W = DATA_W + 3 + FRAC_W;
-  localparam int WINO_LATENCY = 6;
+  localparam int WINO_LATENCY = 7;
 
   // Twiddle products keep two guard bits more than the Winograd sums
   localparam int TW_DROP_W = COEF_W - 1 - 2;
   localparam int OUT_FRAC_W = FRAC_W + 2;
   localparam int TW_OUT_W = WINO_W + COEF_W + 1 - TW_DROP_W;
-  localparam int CMUL_LATENCY = 3;
+  localparam int CMUL_LATENCY = 5;
   localparam int ROUND_LATENCY = 2;
 
   localparam int LATENCY = 1 + WINO_LATENCY + CMUL_LATENCY + ROUND_LATENCY;

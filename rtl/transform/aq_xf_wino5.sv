@@ -84,6 +84,12 @@ module aq_xf_wino5 #(
   logic signed [SIN_DIFF_W-1:0] r5[2];
 
   logic signed [W3-1:0] sum_s5[2];
+  logic signed [WIDE_W-1:0] w1_s5[2];
+  logic signed [WIDE_W-1:0] w2_s5[2];
+  logic signed [ACC_W-1:0] v1_part[2];
+  logic signed [ACC_W-1:0] v2_part[2];
+
+  logic signed [W3-1:0] sum_s6[2];
   logic signed [ACC_W-1:0] s1[2];
   logic signed [ACC_W-1:0] s2[2];
   logic signed [ACC_W-1:0] v1[2];
@@ -124,7 +130,7 @@ module aq_xf_wino5 #(
   // Power-of-two parts of the constants
   // ---------------------------------------------------------------------------
   // w1, w2 = 4 (x0 - t5/4 +- t12/2), y1 = 2 (t34 - 3/2 t4), y2 = 8 (t34 - 3/8 t3),
-  // built over the two multiplier stages with one add each
+  // built while the products form, with one add per stage
   always_ff @(posedge clk) begin
     for (int part = 0; part < 2; part++) begin
       sum_s3[part]  <= W3'(x0_s2[part]) + W3'(t5[part]);
@@ -150,6 +156,7 @@ module aq_xf_wino5 #(
   // ---------------------------------------------------------------------------
   // Residue products
   // ---------------------------------------------------------------------------
+  // r4 and r5 start from t4 and t3 one clock ahead of r2 and r3.
   for (genvar part = 0; part < 2; part++) begin : g_part
     aq_xf_mul #(
         .DATA_W(W2),
@@ -179,7 +186,7 @@ module aq_xf_wino5 #(
         .OUT_W (SIN_SUM_W)
     ) u_mul_sin_sum (
         .clk        (clk),
-        .in_data    (t4_s2[part]),
+        .in_data    (t4[part]),
         .in_coef    (COEF_SIN_SUM),
         .out_product(r4[part])
     );
@@ -190,7 +197,7 @@ module aq_xf_wino5 #(
         .OUT_W (SIN_DIFF_W)
     ) u_mul_sin_diff (
         .clk        (clk),
-        .in_data    (t3_s2[part]),
+        .in_data    (t3[part]),
         .in_coef    (COEF_SIN_DIFF),
         .out_product(r5[part])
     );
@@ -199,13 +206,25 @@ module aq_xf_wino5 #(
   // ---------------------------------------------------------------------------
   // Real and imaginary terms
   // ---------------------------------------------------------------------------
+  // r4 and r5 come one clock ahead of r2 and r3, so each three-term sum is
+  // split over two stages with one add each.
   always_ff @(posedge clk) begin
     for (int part = 0; part < 2; part++) begin
-      sum_s5[part] <= sum_s4[part];
-      s1[part] <= (ACC_W'(w1[part]) <<< (FRAC_W - 2)) + ACC_W'(r2[part]);
-      s2[part] <= (ACC_W'(w2[part]) <<< (FRAC_W - 2)) - ACC_W'(r2[part]);
-      v1[part] <= (ACC_W'(y1[part]) <<< (FRAC_W - 1)) + ACC_W'(r3[part]) - ACC_W'(r4[part]);
-      v2[part] <= (ACC_W'(y2[part]) <<< (FRAC_W - 3)) + ACC_W'(r3[part]) + ACC_W'(r5[part]);
+      sum_s5[part]  <= sum_s4[part];
+      w1_s5[part]   <= w1[part];
+      w2_s5[part]   <= w2[part];
+      v1_part[part] <= (ACC_W'(y1[part]) <<< (FRAC_W - 1)) - ACC_W'(r4[part]);
+      v2_part[part] <= (ACC_W'(y2[part]) <<< (FRAC_W - 3)) + ACC_W'(r5[part]);
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    for (int part = 0; part < 2; part++) begin
+      sum_s6[part] <= sum_s5[part];
+      s1[part]     <= (ACC_W'(w1_s5[part]) <<< (FRAC_W - 2)) + ACC_W'(r2[part]);
+      s2[part]     <= (ACC_W'(w2_s5[part]) <<< (FRAC_W - 2)) - ACC_W'(r2[part]);
+      v1[part]     <= v1_part[part] + ACC_W'(r3[part]);
+      v2[part]     <= v2_part[part] + ACC_W'(r3[part]);
     end
   end
 
@@ -214,8 +233,8 @@ module aq_xf_wino5 #(
   // ---------------------------------------------------------------------------
   // X1, X4 = s1 -+ j v1 and X2, X3 = s2 -+ j v2
   always_ff @(posedge clk) begin
-    out_re[0] <= OUT_W'(sum_s5[RE]) <<< FRAC_W;
-    out_im[0] <= OUT_W'(sum_s5[IM]) <<< FRAC_W;
+    out_re[0] <= OUT_W'(sum_s6[RE]) <<< FRAC_W;
+    out_im[0] <= OUT_W'(sum_s6[IM]) <<< FRAC_W;
     out_re[1] <= OUT_W'(s1[RE]) + OUT_W'(v1[IM]);
     out_im[1] <= OUT_W'(s1[IM]) - OUT_W'(v1[RE]);
     out_re[4] <= OUT_W'(s1[RE]) - OUT_W'(v1[IM]);

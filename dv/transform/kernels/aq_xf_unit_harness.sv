@@ -14,7 +14,7 @@ module aq_xf_unit_harness #(
   import aq_pkg::DATA_W;
   import aq_pkg::SHIFT_W;
 
-  localparam int MUL_LATENCY = 2;
+  localparam int MUL_LATENCY = 3;
   localparam int ROUND_LATENCY = 2;
   localparam int MAX_REPORTS = 10;
 

@@ -14,13 +14,13 @@ The testbench drives the following instances, each from its own stimulus file.
 
 | Instance | Module | Parameters | Latency (cycles) |
 |---|---|---|---|
-| r5_25 | aq_xf_r5 | N2 = 25 | 12 |
-| r5_125 | aq_xf_r5 | N2 = 125 | 12 |
-| r5_625 | aq_xf_r5 | N2 = 625 | 12 |
-| p8 | aq_xf_p8 | | 9 |
-| p16 | aq_xf_p16 | | 11 |
-| p2 | aq_xf_p2 | | 8 |
-| units | aq_xf_mul, aq_xf_round | three multiplier and two rounder sizes | 2 |
+| r5_25 | aq_xf_r5 | N2 = 25 | 15 |
+| r5_125 | aq_xf_r5 | N2 = 125 | 15 |
+| r5_625 | aq_xf_r5 | N2 = 625 | 15 |
+| p8 | aq_xf_p8 | | 10 |
+| p16 | aq_xf_p16 | | 12 |
+| p2 | aq_xf_p2 | | 10 |
+| units | aq_xf_mul, aq_xf_round | three multiplier and two rounder sizes | 3 (multiplier), 2 (rounder) |
 
 The kernels carry a 16-bit tag, set to the beat number. The bound checker `aq_xf_kernel_chk` is compiled in, so its assertions run as well.
 
