@@ -23,8 +23,6 @@ module aq_detect
   localparam int INDEX_W = $clog2(BEATS);
   localparam int PLACE_W = $clog2(POINTS);
   localparam int ACC_CELLS = acc_cells_of(WIDEBAND);
-  localparam int ACC_DEPTH = ACC_CELLS * BEATS;
-  localparam int ADDR_W = $clog2(ACC_DEPTH);
   localparam int EXCLUSION = exclusion_of(WIDEBAND);
   localparam int LIST_DEPTH = 2 * EXCLUSION + 2;
   localparam int COUNT_W = $clog2(BEATS + 1);
@@ -94,9 +92,9 @@ module aq_detect
   // ---------------------------------------------------------------------------
   logic [    CELL_W-1:0] doppler_cell;
   logic [ACC_SLOT_W-1:0] acc_slot;
+  logic [ ACC_CELLS-1:0] slot_select;
   logic                  first;
   logic                  last;
-  logic [    ADDR_W-1:0] base;
   logic [   COUNT_W-1:0] beat_count;
   logic                  beat;
   logic                  first_beat;
@@ -124,7 +122,9 @@ module aq_detect
       acc_slot     <= ctl.acc_slot;
       first        <= ctl.first_block;
       last         <= ctl.last_block;
-      base         <= ADDR_W'(ctl.acc_slot) * ADDR_W'(BEATS);
+      for (int slot = 0; slot < ACC_CELLS; slot++) begin
+        slot_select[slot] <= ctl.acc_slot == ACC_SLOT_W'(slot);
+      end
     end
   end
 
@@ -143,8 +143,8 @@ module aq_detect
   // Block exponent and alignment shifts
   // ---------------------------------------------------------------------------
   // The first beat's out_exp gives the block exponent 2 out_exp + POWER_SHIFT.
-  // The shifts are ready four clocks later, when that beat reaches the
-  // alignment stage of the lanes.
+  // The shifts are ready four clocks later, and each lane registers its own
+  // copy before that beat reaches its alignment stage.
   logic        [         3:1] param_step;
   logic signed [   EXP_W-1:0] out_exp;
   logic signed [  XEXP_W-1:0] block_exp;
@@ -231,14 +231,14 @@ module aq_detect
   for (genvar lane_number = 0; lane_number < LANES; lane_number++) begin : gen_lane
     aq_detect_lane #(
         .BEATS   (BEATS),
-        .DEPTH   (ACC_DEPTH),
+        .SLOTS   (ACC_CELLS),
         .ACC_W   (ACC_W),
         .AMOUNT_W(AMOUNT_W)
     ) u_lane (
         .clk        (clk),
         .rst_n      (rst_n),
         .flush      (ctl.job_start),
-        .base       (base),
+        .slot_select(slot_select),
         .first      (first),
         .last       (last),
         .power_shift(power_shift),

@@ -41,6 +41,7 @@ module aq_detect_chk
 
     // internal
     input logic armed,
+    input logic lane_busy,
     input logic handover,
     input logic merge_busy,
     input logic result_start
@@ -160,6 +161,11 @@ module aq_detect_chk
   ready_not_armed :
   assert property (@(posedge clk) disable iff (!rst_n) ready |-> !armed);
 
+  // The lanes read the accumulator seven clocks before they write it back, so
+  // a block must not start while the block before still has writes in flight
+  context_after_writes :
+  assert property (@(posedge clk) disable iff (!rst_n) context_valid |-> !lane_busy);
+
   // ---------------------------------------------------------------------------
   // Lane beats
   // ---------------------------------------------------------------------------
@@ -277,6 +283,7 @@ bind aq_detect aq_detect_chk #(
     .lane_valid   (lane.valid),
     .lane_index   (lane.index),
     .armed        (armed),
+    .lane_busy    (lane_busy),
     .handover     (handover),
     .merge_busy   (merge_busy),
     .result_start (result_start)

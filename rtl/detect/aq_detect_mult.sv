@@ -1,5 +1,5 @@
 // =============================================================================
-// aq_detect_mult.sv  Two-stage signed multiplier
+// aq_detect_mult.sv  Three-stage signed multiplier
 // =============================================================================
 
 module aq_detect_mult #(
@@ -12,33 +12,59 @@ module aq_detect_mult #(
     output logic signed [A_W+B_W-1:0] product
 );
 
-  localparam int LOW_W = B_W / 2;
-  localparam int HIGH_W = B_W - LOW_W;
+  // b is cut into three unsigned pieces of PIECE_W bits and a signed top piece
+  localparam int PIECE_W = (B_W + 3) / 4;
+  localparam int TOP_W = B_W - 3 * PIECE_W;
   localparam int PRODUCT_W = A_W + B_W;
+  localparam int PARTIAL_W = A_W + PIECE_W + 1;
+  localparam int PAIR_W = PARTIAL_W + PIECE_W;
+  localparam int UPPER_W = PRODUCT_W - 2 * PIECE_W;
 
-  // ---------------------------------------------------------------------------
-  // Partial products
-  // ---------------------------------------------------------------------------
-  // The low half of b is taken as unsigned and the high half keeps the sign,
-  // so each partial product fits one stage and the sum takes the second.
-  logic signed [       LOW_W:0] b_low;
-  logic signed [    HIGH_W-1:0] b_high;
-  logic signed [   A_W+LOW_W:0] low_product;
-  logic signed [A_W+HIGH_W-1:0] high_product;
-
-  assign b_low  = {1'b0, b[LOW_W-1:0]};
-  assign b_high = b[B_W-1:LOW_W];
-
-  always_ff @(posedge clk) begin
-    low_product  <= (A_W + LOW_W + 1)'(a) * (A_W + LOW_W + 1)'(b_low);
-    high_product <= (A_W + HIGH_W)'(a) * (A_W + HIGH_W)'(b_high);
+  if (TOP_W < 1) begin : gen_width_check
+    $error("aq_detect_mult: B_W leaves no top piece");
   end
 
   // ---------------------------------------------------------------------------
-  // Sum
+  // Stage 1: partial products
   // ---------------------------------------------------------------------------
+  logic signed [PIECE_W:0] piece[4];
+  logic signed [PARTIAL_W-1:0] partial[4];
+
+  always_comb begin
+    for (int number = 0; number < 3; number++) begin
+      piece[number] = {1'b0, b[number*PIECE_W+:PIECE_W]};
+    end
+    piece[3] = (PIECE_W + 1)'(signed'(b[B_W-1:3*PIECE_W]));
+  end
+
   always_ff @(posedge clk) begin
-    product <= (PRODUCT_W'(high_product) <<< LOW_W) + PRODUCT_W'(low_product);
+    for (int number = 0; number < 4; number++) begin
+      partial[number] <= PARTIAL_W'(a) * PARTIAL_W'(piece[number]);
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Stage 2: pairs
+  // ---------------------------------------------------------------------------
+  // The low bits of the lower partial of a pair pass by the add. The high pair
+  // is a times the upper half of b, which fits UPPER_W bits.
+  logic signed [ PAIR_W-1:0] low_pair;
+  logic signed [UPPER_W-1:0] high_pair;
+
+  always_ff @(posedge clk) begin
+    low_pair  <= {partial[1] + (partial[0] >>> PIECE_W), partial[0][PIECE_W-1:0]};
+    high_pair <= UPPER_W'({partial[3] + (partial[2] >>> PIECE_W), partial[2][PIECE_W-1:0]});
+  end
+
+  // ---------------------------------------------------------------------------
+  // Stage 3: sum
+  // ---------------------------------------------------------------------------
+  logic signed [UPPER_W-1:0] upper;
+
+  assign upper = high_pair + UPPER_W'(low_pair >>> (2 * PIECE_W));
+
+  always_ff @(posedge clk) begin
+    product <= {upper, low_pair[2*PIECE_W-1:0]};
   end
 
 endmodule

@@ -82,7 +82,7 @@ module aq_detect_result
   // ---------------------------------------------------------------------------
   // Step tokens
   // ---------------------------------------------------------------------------
-  localparam int STEPS = 13;
+  localparam int STEPS = 15;
 
   logic [STEPS:1] step;
 
@@ -168,7 +168,7 @@ module aq_detect_result
   assign peak_shift  = DELTA_W'(best_exp) - exp_record;
   assign floor_shift = floor_norm_exp - DELTA_W'(RECIP_SHIFT) - exp_record;
 
-  // Peak and second start at step 4, the floor at step 5 when its product is ready
+  // Peak and second start at step 4, the floor at step 6 when its product is ready
   aq_detect_scale #(
       .IN_W   (VALUE_W),
       .DELTA_W(DELTA_W)
@@ -245,11 +245,11 @@ module aq_detect_result
       second_held <= second_scaled;
       clip_held   <= exp_over || peak_clipped || second_clipped;
     end
-    if (step[8]) begin
+    if (step[9]) begin
       floor_held <= floor_scaled;
       clip_held  <= clip_held || floor_clipped;
     end
-    if (step[11]) begin
+    if (step[13]) begin
       high_greater <= peak_high > threshold_high;
       high_equal   <= peak_high == threshold_high;
       low_greater  <= peak_scaled_up[HALF_W-1:0] > threshold[HALF_W-1:0];
@@ -268,7 +268,7 @@ module aq_detect_result
       detected    <= 1'b0;
       zero_power  <= 1'b0;
       clipped     <= 1'b0;
-    end else if (step[12]) begin
+    end else if (step[14]) begin
       zero_power <= zero;
       if (zero) begin
         power_exp   <= '0;

@@ -28,71 +28,122 @@ module aq_detect_topk #(
   // keeps the better of its entry and the passing item and hands the other on,
   // so position i ends up with the (i+1)-th largest value, ties going to the
   // lower index. What the last position hands on drops out of the list.
-  localparam int PASSES = DEPTH - 1;
+  //
+  // A position registers its old entry, the last arrival and the outcome of
+  // their compare, and resolves the two one clock later. The next arrival is
+  // compared with both candidates at once and the registered outcome picks the
+  // result, so the compare-to-update loop holds one compare and two muxes, and
+  // the wide muxes are driven by register copies of the outcome.
+  localparam int KEY_W = VALUE_W + INDEX_W;
+  localparam int ITEM_W = KEY_W + 1;
+  localparam int COPIES = 3;
+  localparam int SPAN = (ITEM_W + COPIES - 1) / COPIES;
 
-  logic [PASSES-1:0]              pass_valid;
-  logic [PASSES-1:0][VALUE_W-1:0] pass_value;
-  logic [PASSES-1:0][INDEX_W-1:0] pass_index;
+  // Larger value first, then lower index
+  typedef struct packed {
+    logic               valid;
+    logic [VALUE_W-1:0] value;
+    logic [INDEX_W-1:0] index_inverse;
+  } item_t;
 
-  logic [ DEPTH-1:0]              arrive_valid;
-  logic [ DEPTH-1:0][VALUE_W-1:0] arrive_value;
-  logic [ DEPTH-1:0][INDEX_W-1:0] arrive_index;
-  logic [ DEPTH-1:0]              take;
+  function automatic logic better(input item_t a, input item_t b);
+    return a.valid && (!b.valid || {a.value, a.index_inverse} > {b.value, b.index_inverse});
+  endfunction
 
-  assign arrive_valid = {pass_valid, in_valid};
-  assign arrive_value = {pass_value, in_value};
-  assign arrive_index = {pass_index, in_index};
+  function automatic item_t select(input item_t when_set, input item_t when_clear,
+                                   input logic [COPIES-1:0] choose);
+    logic [ITEM_W-1:0] set_bits;
+    logic [ITEM_W-1:0] clear_bits;
+    logic [ITEM_W-1:0] result;
+    set_bits   = when_set;
+    clear_bits = when_clear;
+    for (int bit_index = 0; bit_index < ITEM_W; bit_index++) begin
+      result[bit_index] = choose[bit_index/SPAN] ? set_bits[bit_index] : clear_bits[bit_index];
+    end
+    return result;
+  endfunction
 
-  // One compare per position and clock
+  item_t [DEPTH-1:0]             held;
+  item_t [DEPTH-1:0]             last;
+  logic  [DEPTH-1:0]             took;
+  logic  [DEPTH-1:0][COPIES-1:0] took_entry;
+  logic  [DEPTH-1:0][COPIES-1:0] took_pass;
+  item_t [DEPTH-1:0]             entry;
+  item_t [DEPTH-1:0]             passed;
+  item_t [DEPTH-1:0]             arrive;
+  logic  [DEPTH-1:0]             take;
+
   always_comb begin
     for (int position = 0; position < DEPTH; position++) begin
-      logic value_greater;
-      logic value_equal;
-      logic index_lower;
-      value_greater = arrive_value[position] > entry_value[position];
-      value_equal = arrive_value[position] == entry_value[position];
-      index_lower = arrive_index[position] < entry_index[position];
-      take[position] = arrive_valid[position] &&
-          (!entry_valid[position] || value_greater || (value_equal && index_lower));
+      entry[position]  = select(last[position], held[position], took_entry[position]);
+      passed[position] = select(held[position], last[position], took_pass[position]);
     end
   end
 
-  // Entries
-  always_ff @(posedge clk) begin
-    if (!rst_n || clear) begin
-      entry_valid <= '0;
-    end else begin
-      entry_valid <= entry_valid | take;
-    end
+  assign arrive[0] = '{valid: in_valid, value: in_value, index_inverse: ~in_index};
+
+  for (genvar position = 1; position < DEPTH; position++) begin : gen_arrive
+    assign arrive[position] = passed[position-1];
   end
 
-  always_ff @(posedge clk) begin
+  // One compare per candidate, position and clock
+  always_comb begin
     for (int position = 0; position < DEPTH; position++) begin
-      if (take[position]) begin
-        entry_value[position] <= arrive_value[position];
-        entry_index[position] <= arrive_index[position];
-      end
+      take[position] = took[position] ? better(arrive[position], last[position]) :
+          better(arrive[position], held[position]);
     end
   end
 
-  // Items handed on
+  // ---------------------------------------------------------------------------
+  // Registers
+  // ---------------------------------------------------------------------------
+  // Only the valid bits and the outcome are cleared
+  always_ff @(posedge clk) begin
+    held <= entry;
+    last <= arrive;
+    took <= take;
+    if (!rst_n || clear) begin
+      for (int position = 0; position < DEPTH; position++) begin
+        held[position].valid <= 1'b0;
+        last[position].valid <= 1'b0;
+      end
+      took <= '0;
+    end
+  end
+
+  // Copies of the outcome, kept apart in synthesis, each driving a slice of a mux
+  (* keep *)
   always_ff @(posedge clk) begin
     if (!rst_n || clear) begin
-      pass_valid <= '0;
+      took_entry <= '0;
+      took_pass  <= '0;
     end else begin
-      for (int position = 0; position < PASSES; position++) begin
-        pass_valid[position] <= take[position] ? entry_valid[position] : arrive_valid[position];
+      for (int position = 0; position < DEPTH; position++) begin
+        took_entry[position] <= {COPIES{take[position]}};
+        took_pass[position]  <= {COPIES{take[position]}};
       end
     end
   end
 
-  always_ff @(posedge clk) begin
-    for (int position = 0; position < PASSES; position++) begin
-      pass_value[position] <= take[position] ? entry_value[position] : arrive_value[position];
-      pass_index[position] <= take[position] ? entry_index[position] : arrive_index[position];
+  // ---------------------------------------------------------------------------
+  // Outputs
+  // ---------------------------------------------------------------------------
+  always_comb begin
+    for (int position = 0; position < DEPTH; position++) begin
+      entry_valid[position] = entry[position].valid;
+      entry_value[position] = entry[position].value;
+      entry_index[position] = ~entry[position].index_inverse;
     end
   end
 
-  assign busy = |pass_valid;
+  // An item on its way to the next position always follows an arrival of the
+  // last clock. Busy looks at the registered arrivals only, to keep the list
+  // muxes out of the path to ctl.ready.
+  always_comb begin
+    busy = 1'b0;
+    for (int position = 0; position < DEPTH - 1; position++) begin
+      busy |= last[position].valid;
+    end
+  end
 
 endmodule
