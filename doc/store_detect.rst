@@ -31,19 +31,23 @@ number of beats of a transform.
 -----------
 
 Table 1 lists the RAMs. Every RAM is a single-port aq_ram_sp. A stored value
-is a 16-bit I and a 16-bit Q in one 32-bit word (I in the upper half).
+is a 16-bit I and a 16-bit Q in one 32-bit word (I in the upper half). The
+slot address is the slot number above the index, so a slot takes
+2^ceil(log2(N/5)) words. In both shipped builds the slot banks need eight
+2,048-word macros either way.
 
 .. table:: Table 1. Spectrum store RAMs
 
-   ==============  =====  ================  =====================================
-   RAM             Count  Words             Contents
-   ==============  =====  ================  =====================================
-   Slot bank j     5      S x N/5           X[a + j N/5] of slot s at s N/5 + a
-   Code bank j     5      N/5               C[a + j N/5] at a
-   ==============  =====  ================  =====================================
+   ==============  =====  ======================  ==================================
+   RAM             Count  Words                   Contents
+   ==============  =====  ======================  ==================================
+   Slot bank j     5      S x 2^ceil(log2 N/5)    X[a + j N/5] of slot s at {s, a}
+   Code bank j     5      N/5                     C[a + j N/5] at a
+   ==============  =====  ======================  ==================================
 
 Each slot and the code spectrum also have a signed 8-bit exponent and a
-sticky saturation bit in registers. All of them are 0 after reset.
+sticky saturation bit in registers, and each slot has 21 pair tops of 5 bits
+(section 2.4). All of them are 0 after reset.
 
 2.2 Writing a spectrum
 ----------------------
@@ -56,7 +60,9 @@ values can round to 2^15, and they are clipped to 2^15 - 1.
 
 At ``xf.done`` the exponent out_exp + 4 is stored with the saturation bit,
 which is the OR of ``xf.done_sat``, any clip of the conversion and an exponent
-above 127 (the exponent is then held at 127).
+above 127 (the exponent is then held at 127). A data spectrum is then scanned
+against the code spectrum, and a new code spectrum is followed by a scan of
+every slot written since reset.
 
 2.3 Correlation read
 --------------------
@@ -65,29 +71,56 @@ above 127 (the exponent is then held at 127).
 starts a stream of N/5 beats, index m0 = 0, 1, ..., N/5 - 1, one per clock
 with no bubble. Lane j of beat m0 carries, with m = m0 + j N/5,
 
-  Y[m] = conj(X[(m + k) mod N]) C[m].
+  Y[m] = round(conj(X[(m + k) mod N]) C[m] x 2^(16 - a)),
 
-X[(m + k) mod N] is at address (m0 + k) mod N/5 of slot bank (j + r) mod 5,
-where r is -1, 0 or +1 depending on whether m0 + k is below 0, in range or at
-N/5 or above. The five reads of one beat therefore fall in five distinct
-banks. The code word of lane j comes from code bank j at address m0.
+where a is the pair top of the slot for shift k and the rounding is half to
+even. X[(m + k) mod N] is at address (m0 + k) mod N/5 of slot bank
+(j + r) mod 5, where r is -1, 0 or +1 depending on whether m0 + k is below
+0, in range or at N/5 or above. The five reads of one beat therefore fall in
+five distinct banks. The code word of lane j comes from code bank j at
+address m0.
 
-The product of two stored values is below 2^31 in magnitude, and the real and
-imaginary parts are rounded half to even to 20 bits after dropping 13 bits, so
-the result is at most 2^18 and never clips. The source settings are
-combinational from ``read_slot``, as given in Table 2.
+The source settings of Table 2 are combinational from ``read_slot`` and
+``read_shift``. Each slot holds its settings for the 21 shifts in registers,
+which its scan writes (section 2.4), so a read only selects them.
 
 .. table:: Table 2. Correlation source settings
 
    ==============  =========================================================================
    Output          Value
    ==============  =========================================================================
-   src_exp         slot exponent + code exponent + 13, held to -128 .. 127
-   src_shift       2, because Y is below 2^18 and a radix-5 pass grows it by less than 8
+   src_exp         slot exponent + code exponent + a - 16, held to -128 .. 127
+   src_shift       3, because Y is below 2^19 and a radix-5 pass grows it by less than 8
    read_sat        slot saturation OR code saturation OR src_exp out of range
+   (other slots)   src_exp 0 and read_sat set for a read_slot of S or above
    ==============  =========================================================================
 
-2.4 Ports and timing
+2.4 Pair tops
+-------------
+
+The top t of a bin is the position of the leading one of the larger
+magnitude of I and Q, and 0 for a zero bin, so both components are below
+2^(t + 1). For shift k, the pair top of a slot is the largest sum
+t_X(m + k) + t_C(m) over all m. Each part of conj(X[m + k]) C[m] is then
+below 2^(a + 3), which puts Y below 2^19, so the product never clips.
+
+The scaling follows the bins that actually meet in the product. A bound
+taken from the largest X and the largest C alone is loose by up to 7 bits
+when X has one strong bin, as for a constant block, because that bin then
+meets small code bins, and the first pass of the correlation transform then
+works on a few bits.
+
+A scan reads the slot from m0 + k = -10 for N/5 + 20 steps, with the same
+bank rotation as a read, and the code spectrum 20 steps behind. Each lane
+keeps the tops of its last 21 slot bins, so that every code bin meets the 21
+slot bins within 10 of it, and the sums are reduced to one maximum per shift.
+At its end the scan writes the pair tops of the slot and the settings of
+Table 2 for each shift. A scan takes N/5 + 29 clocks, and ``cmd.ready`` is
+low from ``xf.done`` until every scan that is due has finished. A new code
+spectrum therefore costs up to S scans, which is 16,464 clocks in the
+narrowband build and 16,116 in the wideband build.
+
+2.5 Ports and timing
 --------------------
 
 Table 3 lists the ports of ``aq_spectrum_store``.
@@ -105,10 +138,13 @@ Table 3 lists the ports of ``aq_spectrum_store``.
    rd_lane   aq_lane_if.source        Correlation input beats
    ========  =======================  =====================================================
 
-The first ``rd_lane`` beat comes 8 clocks after ``read_start``. ``cmd.ready``
-is low from ``arm`` until the exponent is stored at ``xf.done``, and from
-``read_start`` until the last beat has left. Reads and writes never overlap,
-because one transform runs at a time, and the bound checker asserts it.
+The first ``rd_lane`` beat comes 8 clocks after ``read_start``. Beat 0 is
+addressed from the command fields in the start cycle. Every RAM pin is driven
+by a register of its own bank, and the multipliers take two stages.
+``cmd.ready`` is low from ``arm`` until the exponent is stored at
+``xf.done``, while scans are due, and from ``read_start`` until the last beat
+has left. Reads, writes and scans never overlap, and the bound checker asserts
+it together with the range of every scaled product.
 
 3. Detect
 =========
@@ -116,9 +152,13 @@ because one transform runs at a time, and the bound checker asserts it.
 3.1 Storage
 -----------
 
-The accumulator is five aq_ram_1r1w banks of A x N/5 words of 30 bits, bank j
-holding lane j of accumulator slot a at a N/5 + index. A is 7 in the
-narrowband build and 1 in the wideband build. Each accumulator slot has one
+Each lane has its own accumulator of 30-bit words in aq_ram_1r1w banks of at
+most 1,024 words. Bank g of accumulator slot a holds the indices g x 1024 to
+g x 1024 + 1023 of the lane, at the index modulo 1024. A is 7 in the
+narrowband build, with one bank of 1,000 words per slot, and 1 in the
+wideband build, with banks of 1,024, 1,024, 1,024 and 928 words. On ASAP7 a
+bank is at most eight register file macros, and every bank has its own
+address, enable and write data registers. Each accumulator slot has one
 signed exponent register.
 
 3.2 Power and accumulation
@@ -140,20 +180,29 @@ saturation needs the full-scale corner of the transform in every block.
 
 Because there is only one exponent per slot, every stored word of the slot
 is realigned during the read-modify-write of the block, before any word is
-written with the new exponent. The pipeline is six stages deep, with the RAM
-read two stages before the write, and the next block starts only after
-``ctl.ready``, which waits for the pipeline to drain.
+written with the new exponent. The pipeline is nine stages deep. The power
+takes four stages and its alignment two, the sum and the saturation one each,
+and the write-back the last. The banks are read in stage 2 and written in
+stage 9, and the next block starts only after ``ctl.ready``, which waits for
+the pipeline to drain, so a read never meets a pending write of the block
+before. The bound checker asserts this.
 
 3.3 Lane lists and the exact second peak
 ----------------------------------------
 
-On a cell's last block the final values are not written back. They enter one
-systolic list per lane, of K = 2E + 2 entries (10 narrowband, 4 wideband).
-An entry holds a value and its index. An arriving value moves one entry per
-clock, and each entry keeps the better of its own value and the passing value
-and hands the other on, so each entry does one compare per clock. Values are
+On a cell's last block the final values are not written back. They are
+registered once more and enter one systolic list per lane, of K = 2E + 2
+entries (10 narrowband, 4 wideband). An entry holds a value and its index.
+An arriving value moves one entry per clock, and each entry keeps the better
+of its own value and the passing value and hands the other on. Values are
 ordered by size, and equal values by the lower index. After the stream the
 list holds the K best values of the lane in order.
+
+An entry registers its old value, the last arrival and the outcome of their
+compare, and resolves the pair a clock later. The next arrival is compared
+with both candidates, and the registered outcome picks the result. The
+update loop of an entry therefore holds one compare and two multiplexers,
+and register copies of the outcome drive the wide multiplexers.
 
 The union of the five lists contains the cell's peak P and its second peak S,
 the best value at a circular distance of more than E from P. P is the best
@@ -179,9 +228,11 @@ the larger exponent, then the larger mantissa, then the lower cell and the
 lower index. Zero values are ordered by cell and index only. The best keeps
 its cell, index, second peak and exponent.
 
-The cell sum of the N final values, with exponent c, is added to the job sum
-after the smaller exponent is aligned to the larger with rounding half to
-even. A zero term keeps the exponent of the other term.
+The cell sum of the N final values is kept in carry-save form while the
+values stream, and the two words are added in three parts over three clocks.
+The cell sum, with exponent c, is added to the job sum after the smaller
+exponent is aligned to the larger with rounding half to even. A zero term
+keeps the exponent of the other term.
 
 3.5 Result
 ----------
@@ -253,6 +304,17 @@ drained, and after a last block until the lists are copied to the merge.
 ``ctl.job_start`` clears the job and drops any work in flight, so a job can be
 abandoned at any point.
 
+3.8 Timing at 600 MHz
+---------------------
+
+Detect alone, in the narrowband build, meets the 1,666 ps clock after
+synthesis on ASAP7 at the slow corner, with a worst setup slack of 558 ps and
+no failing endpoint (``make synth SYN_TOP=aq_detect_flat
+SYN_FLIST=syn/aq_syn_units.f SYN_PARAMS="WIDEBAND=0"``, through the flat-port
+shell ``rtl/lint/aq_detect_flat.sv``). Nets are not buffered before
+placement, which is why the lanes, banks and lists drive wide loads from
+register copies. The wideband build has not been synthesized.
+
 4. Verification
 ===============
 
@@ -299,9 +361,30 @@ float64 search over the jobs compared.
    Peak relative error              5.4e-6         2.7e-6         6.1e-8        7.6e-8
    Floor relative error             1.7e-6         3.2e-6         1.2e-6        1.2e-6
    Peak-to-floor error (dB)         2.3e-5         1.4e-5         5.1e-6        4.9e-6
-   job_finish to result_valid       53 clocks      42 clocks      53 clocks     42 clocks
-   xf.done to ctl.ready, at most    17 clocks      12 clocks      17 clocks     12 clocks
+   job_finish to result_valid       58 clocks      47 clocks      58 clocks     47 clocks
+   xf.done to ctl.ready, at most    20 clocks      15 clocks      20 clocks     15 clocks
    ===============================  =============  =============  ============  ============
 
-The spectrum store has no testbench of its own, and no committed test
-exercises it yet. Timing at 600 MHz has not been measured for either unit.
+The spectrum store has no testbench of its own. The top-level tests exercise
+it, and section 5 gives their figures for the store. Section 3.8 gives the
+timing of detect.
+
+5. Spectrum store figures
+=========================
+
+Table 8 gives the worst SQNR of the correlation transforms, measured by the
+top-level testbench against NumPy on the transform's own input. The limit of
+that check is 50 dB. The constant inputs are the cases that need the pair
+tops of section 2.4.
+
+.. table:: Table 8. Correlation transform SQNR, worst over the test
+
+   ==================================  ============  ==================
+   Test                                SQNR          Make target
+   ==================================  ============  ==================
+   zero_constant (narrowband)          61.6 dB       top_nb_capture
+   basic (narrowband)                  76.0 dB       top_nb_jobs
+   disparate (narrowband)              74.3 dB       top_nb_jobs
+   wb_zero_constant (wideband)         55.1 dB       top_wb
+   wb_basic (wideband)                 75.4 dB       top_wb
+   ==================================  ============  ==================

@@ -69,7 +69,10 @@ module aq_detect_topk #(
   logic  [DEPTH-1:0][COPIES-1:0] took_entry;
   logic  [DEPTH-1:0][COPIES-1:0] took_pass;
   item_t [DEPTH-1:0]             entry;
+  // The item passed on by the last position falls off the list and is unused
+  /* verilator lint_off UNUSEDSIGNAL */
   item_t [DEPTH-1:0]             passed;
+  /* verilator lint_on UNUSEDSIGNAL */
   item_t [DEPTH-1:0]             arrive;
   logic  [DEPTH-1:0]             take;
 

@@ -31,11 +31,14 @@ module aq_spectrum_store_chk
     // internal
     input logic                           write_armed,
     input logic                           write_pending,
-    input logic                           slot_write,
-    input logic                           code_write,
-    input logic                           bank_read,
+    input logic                           write_beat,
+    input logic                           read_issue,
     input logic                           reading,
-    input logic [LANES-1:0][ROTATE_W-1:0] bank_of_lane
+    input logic                           bank_data_valid,
+    input logic [LANES-1:0][ROTATE_W-1:0] bank_of_lane,
+    input logic                           scan_issue,
+    input logic                           scan_busy,
+    input logic [LANES-1:0]               product_overflow
 );
 
   localparam int COUNT_W = $clog2(BEATS + 1);
@@ -104,7 +107,7 @@ module aq_spectrum_store_chk
   // Reads and writes never overlap
   // ---------------------------------------------------------------------------
   single_port_access :
-  assert property (@(posedge clk) disable iff (!rst_n) !(bank_read && (slot_write || code_write)));
+  assert property (@(posedge clk) disable iff (!rst_n) !((read_start || read_issue) && write_beat));
 
   no_write_while_reading :
   assert property (@(posedge clk) disable iff (!rst_n) reading |-> !write_pending);
@@ -114,7 +117,20 @@ module aq_spectrum_store_chk
   // ---------------------------------------------------------------------------
   // Five distinct banks feed the five lanes of every read
   no_bank_conflict :
-  assert property (@(posedge clk) disable iff (!rst_n) $past(bank_read) |-> !bank_conflict);
+  assert property (@(posedge clk) disable iff (!rst_n) bank_data_valid |-> !bank_conflict);
+
+  // A scan never shares the banks with a read or a write
+  scan_alone :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    scan_busy |-> !write_beat && !read_start && !read_issue && !arm && !write_pending);
+
+  scan_issue_in_scan :
+  assert property (@(posedge clk) disable iff (!rst_n) scan_issue |-> scan_busy);
+
+  // The pair tops bound every product, so the scaled product never leaves
+  // the lane format
+  product_in_range :
+  assert property (@(posedge clk) disable iff (!rst_n) rd_valid |-> !(|product_overflow));
 
   read_index_in_order :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -141,22 +157,25 @@ bind aq_spectrum_store aq_spectrum_store_chk #(
     .WIDEBAND (WIDEBAND),
     .R5_DIGITS(R5_DIGITS)
 ) u_aq_spectrum_store_chk (
-    .clk          (clk),
-    .rst_n        (rst_n),
-    .arm          (cmd.arm),
-    .read_start   (cmd.read_start),
-    .read_shift   (cmd.read_shift),
-    .ready        (cmd.ready),
-    .done         (xf.done),
-    .wr_valid     (wr_lane.valid),
-    .wr_index     (wr_lane.index),
-    .rd_valid     (rd_lane.valid),
-    .rd_index     (rd_lane.index),
-    .write_armed  (write_armed),
-    .write_pending(write_pending),
-    .slot_write   (slot_write),
-    .code_write   (code_write),
-    .bank_read    (bank_read),
-    .reading      (reading),
-    .bank_of_lane (bank_of_lane)
+    .clk             (clk),
+    .rst_n           (rst_n),
+    .arm             (cmd.arm),
+    .read_start      (cmd.read_start),
+    .read_shift      (cmd.read_shift),
+    .ready           (cmd.ready),
+    .done            (xf.done),
+    .wr_valid        (wr_lane.valid),
+    .wr_index        (wr_lane.index),
+    .rd_valid        (rd_lane.valid),
+    .rd_index        (rd_lane.index),
+    .write_armed     (write_armed),
+    .write_pending   (write_pending),
+    .write_beat      (write_beat),
+    .read_issue      (read_issue),
+    .reading         (reading),
+    .bank_data_valid (read_valid[2]),
+    .bank_of_lane    (bank_of_lane),
+    .scan_issue      (scan_issue),
+    .scan_busy       (scan_busy),
+    .product_overflow(product_overflow)
 );
