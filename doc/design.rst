@@ -37,8 +37,8 @@ in two-flop synchronizers behind ``aq_sync``. Table 1 lists the units.
                        Winograd passes, block floating point
    aq_spectrum_store   Spectrum slots and code spectrum, shifted read,      Slots, 5 banks of S x N/5 x 32, code, 5 banks
                        conjugate multiply                                   of N/5 x 32, single port
-   aq_detect           Power, accumulation, peak and second peak, floor,    Accumulators, 5 banks of A x N/5, 1R1W
-                       ratio test
+   aq_detect           Power, accumulation, peak and second peak, floor,    Accumulators, one per lane, banks of at most
+                       ratio test                                           1,024 words per slot, 1R1W
    aq_sequencer        Job loop, slot tags, refills, abort, records         None
    aq_host             Registers, interrupt, AXI4 manager, rings            None
    ==================  ===================================================  ===============================================

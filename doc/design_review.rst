@@ -17,7 +17,7 @@ state of each covering test is in the README.
    ===  ====================================================================  ========  ==================================================================  ==========================================
    #    Failing case                                                          Severity  Fix                                                                 Covering test or run
    ===  ====================================================================  ========  ==================================================================  ==========================================
-   1    Wideband, continuous capture, T from 5 to 15. Every cell set          high      A running job pins its blocks. Capture does not start a block       ``wb_t15`` in ``top_wb``
+   1    Wideband, continuous capture, T from 5 to 15. Every cell set          high      A running job pins its blocks. Capture does not start a block       ``wb_t15`` in ``top_wb_t15``
         re-reads its T blocks over tens of milliseconds while the 16-block              that would push a pinned block out, sets OVERRUN and resumes
         ring overwrites them, so the job always ends DATA_UNAVAILABLE.                  after the job.
    2    Continuous capture. The epoch just older than the newest D - 1        high      Only the D - 1 newest complete blocks are resident, together with   ``residency``, ``wb_residency``
@@ -49,14 +49,14 @@ state of each covering test is in the README.
         1.5 ns of the 1.67 ns period.
    13   A truncated code rate word puts nine wideband samples on the wrong    low       R = L / N x 2^32 rounded to nearest.                                ``basic``, ``wb_basic``, with every code transform checked against NumPy
         chip.
-   14   Wideband, continuous capture. A 15-block job pins its blocks and      high      Every restart, whatever its cause, sets a restart epoch, and        ``residency``
+   14   Wideband, continuous capture. A 15-block job pins its blocks and      high      Every restart, whatever its cause, sets a restart epoch, and        ``residency``, ``overrun_restart``
         capture halts, then resumes tens of milliseconds later. A later job             earlier epochs are not resident. Narrowband restarts at a
         integrates across the gap, or epochs that were never written pass               multiple of four.
         the range check, and the record says OK.
    15   Narrowband. A job leaves spectra of epochs 102 and 103 in the         high      Every restart invalidates every slot tag for later jobs. A tag      ``tag_gap``
         slots, a front-end reset follows, and a second job on 102 to 105                hit that remains makes its block available, even after the block
         mixes tag hits from before the gap with new blocks after it.                    has left the snapshot ring.
-   16   Wideband, continuous capture, newest epoch 14, a T = 15 job on 0 to   high      When a job pins its blocks, a block in progress whose completion    ``wb_t15`` in ``top_wb``
+   16   Wideband, continuous capture, newest epoch 14, a T = 15 job on 0 to   high      When a job pins its blocks, a block in progress whose completion    ``wb_t15`` in ``top_wb_t15``
         14. The pin only stops a block from starting, block 15 completes                would evict one of them is abandoned, as an overrun.
         within a millisecond, and epoch 0 is gone before the second cell
         set reads it.

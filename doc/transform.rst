@@ -406,5 +406,6 @@ and the kernels rely on the assertions of Table 9 in simulation.
   scale with a large ``in_shift`` loses precision in pass 0 that later passes
   cannot recover.
 * ``out_exp`` wraps in 8 bits, and no flag is raised when it does.
-* The design has not yet been through synthesis, so the 600 MHz timing of
-  the pipeline in Table 7 is a design intent, not a measured result.
+* Timing of the pipeline in Table 7 is measured by ``make synth`` before
+  placement only. Layout has not been run, so wire loads after placement are
+  not in the figures.
