@@ -17,6 +17,8 @@ import numpy as np
 XF_SQNR_MIN_DB = 50.0
 XF_SCREEN = 64
 XF_MATCH = 0.999
+# Code and data inputs against the model's replica and wipe-off, after a complex scale
+XF_INPUT_MIN_DB = 40.0
 
 # Transform speed, counted from the first input beat to the last output beat
 XF_CYCLES_MAX = {False: 6000, True: 27500}
@@ -71,6 +73,15 @@ class Candidates:
             self.vectors.append(vector / norm)
             self.heads = {}
 
+    def input_sqnr(self, name, x):
+        reference = self.vectors[self.names.index(name)]
+        fitted = np.vdot(reference, x) * reference
+        error = np.linalg.norm(x - fitted)
+        signal = np.linalg.norm(fitted)
+        if error == 0.0:
+            return float("inf")
+        return 20.0 * np.log10(signal / error) if signal > 0.0 else float("-inf")
+
     def classify(self, x):
         norm = np.linalg.norm(x)
         if norm == 0.0 or not self.vectors:
@@ -107,6 +118,7 @@ class TransformReport:
         self.abandoned = 0
         self.kinds = {}
         self.worst = {}
+        self.input_worst = {}
         self.failures = []
         self.saturated = []
         self.protocol = []
@@ -165,6 +177,12 @@ def check_transforms(path, candidates):
         report.count += 1
         report.kinds[kind] = report.kinds.get(kind, 0) + 1
         report.worst[kind] = min(report.worst.get(kind, float("inf")), quality)
+        if label is not None:
+            accuracy = candidates.input_sqnr(label, x)
+            report.input_worst[kind] = min(report.input_worst.get(kind, float("inf")), accuracy)
+            if not accuracy >= XF_INPUT_MIN_DB:
+                report.failures.append("transform %d (%s) input %.1f dB from the model, below "
+                                       "%.0f dB" % (seq, kind, accuracy, XF_INPUT_MIN_DB))
         cycles = (int(done[2]) & 0xFFFFFFFF) - (int(start[2]) & 0xFFFFFFFF)
         report.cycles.append(cycles)
         first_in = _cycle(done[9], done[10])

@@ -624,6 +624,9 @@ class Case:
         for kind, value in sorted(report.worst.items()):
             outcome.figure("transform_sqnr_worst_%s %s %.1f dB (limit %.0f dB)" % (
                 kind, build.name, value, check.XF_SQNR_MIN_DB))
+        for kind, value in sorted(report.input_worst.items()):
+            outcome.figure("transform_input_sqnr_worst_%s %s %.1f dB (limit %.0f dB)" % (
+                kind, build.name, value, check.XF_INPUT_MIN_DB))
         for kind, span in sorted(report.spans.items()):
             outcome.figure("transform_cycles_worst_%s %s %d (target <= %d)" % (
                 kind, build.name, span, check.XF_CYCLES_MAX[build.wideband]))
