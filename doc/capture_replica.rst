@@ -174,7 +174,7 @@ Table 4 lists the ports of ``aq_capture``.
    fe_valid  input                       1      Sample present, fe_clk domain
    fe_data   input                       8      Sample, fe_clk domain
    ctl       aq_capture_ctl_if.capture   n/a    Mode, start, stop, status and events
-   epoch     aq_epoch_if.capture         n/a    Window, run flag, epoch gap and pin
+   epoch     aq_epoch_if.capture         n/a    Window, epoch counter, run flag, gap, pin
    snap      aq_snap_rd_if.server        n/a    Snapshot read port
    ========  ==========================  =====  ==============================================
 

@@ -300,11 +300,14 @@ is high from the START write until capture stops.
 
 Blocks are numbered by a 32-bit epoch counter, which is 0 after rst_n and
 counts every block boundary of the sample stream while capture runs, also
-blocks that are not written because of an overrun. A block is complete when
-its last sample is in the snapshot. Capture starts or restarts only at an
-aligned epoch, a multiple of 4 in the narrowband build, because a narrowband
-block is 156.25 snapshot words and the snapshot has no write mask. The first
-epoch written after a start or restart is the restart epoch.
+blocks that are not written because of an overrun. The counter holds the epoch
+of the block in progress, and it moves from e to e + 1 at the last sample of
+block e. A stop or a front-end reset leaves it at the epoch of the dropped
+partial block. A block is complete when its last sample is in the snapshot.
+Capture starts or restarts only at an aligned epoch, a multiple of 4 in the
+narrowband build, because a narrowband block is 156.25 snapshot words and the
+snapshot has no write mask. The first epoch written after a start or restart
+is the restart epoch.
 
 Epoch e is resident when it is complete, not older than the restart epoch,
 and one of the D - 1 newest complete blocks. OLDEST_EPOCH and NEWEST_EPOCH
@@ -312,10 +315,12 @@ give this window, and STATUS.EPOCH_VALID says whether it holds any block.
 The block after the newest is never resident, because the writer is already
 overwriting its slot.
 
-Residency is checked when a job starts. A job waits for blocks that are not
-yet complete while capture runs. A job ends with DATA_UNAVAILABLE when one of
-its blocks is not resident and not in the future when the job starts, or when
-capture stops or restarts while the job still waits for a block. Blocks found
+Residency is checked when a job starts. Epoch e is in the future when e is
+at or after the counter, and in the past when it is before the counter, by
+the sign of their difference modulo 2^32. A job waits for blocks in the
+future while capture runs. A job ends with DATA_UNAVAILABLE when one of its
+blocks is in the past and not resident when the job starts, or when capture
+stops or restarts while the job still waits for a block. Blocks found
 resident stay readable for the whole job, because they are pinned
 (section 8.3), even if a restart makes them non-resident for later jobs.
 

@@ -43,7 +43,7 @@ the maximum T from ``aq_pkg``.
    rst_n         input logic                Synchronous reset, active low
    job           aq_job_if.sequencer        Jobs from the host, chip buffer release
    rec           aq_record_if.sequencer     Records, abort request and answer, BUSY, JOB_SEQ
-   epoch         aq_epoch_if.sequencer      Resident window, restarts, pin
+   epoch         aq_epoch_if.sequencer      Resident window, epoch counter, restarts, pin
    xf            aq_xform_ctl_if.control    Transform start and completion (out_exp unused)
    replica       aq_replica_cmd_if.control  Code and data transform source
    store         aq_store_cmd_if.control    Slot arming, correlation reads, source scaling
@@ -164,25 +164,31 @@ spectra stored (possible only when 2T <= S) runs no data transform.
 Only the blocks that need the snapshot are checked. When 2T <= S, a block
 whose spectra at both offsets are stored is covered and needs no snapshot,
 even if it has left the ring. Otherwise every block of the job needs the
-snapshot. The check uses the first needed epoch P and the last needed epoch
-Q. Epochs compare modulo 2^32 by the sign of their difference, so a block
-more than 2^31 epochs after NEWEST_EPOCH counts as older than the window.
+snapshot. The check uses the first needed epoch P, the last needed epoch
+Q and the capture's epoch counter C (``epoch.current_epoch``), which is the
+epoch of the block in progress. Every block before C is complete or was
+skipped, so it is either resident or will never arrive. Epochs compare
+modulo 2^32 by the sign of their difference, so a block more than 2^31
+epochs after NEWEST_EPOCH counts as older than the window.
 
 Table 4 gives the result of a check. A check takes three cycles.
 
 .. table:: Table 4. Window check
 
-   ===============================================  ============
-   Condition                                        Result
-   ===============================================  ============
-   EPOCH_VALID and OLDEST <= P and Q <= NEWEST      All resident
-   EPOCH_VALID and P < OLDEST                       Unavailable
-   Capture stopped and not all resident             Unavailable
-   Otherwise                                        Wait
-   ===============================================  ============
+   ===============================================  ============  ===========
+   Condition                                        Result        Applies at
+   ===============================================  ============  ===========
+   EPOCH_VALID and OLDEST <= P and Q <= NEWEST      All resident  Every check
+   EPOCH_VALID and P < OLDEST                       Unavailable   Every check
+   EPOCH_VALID low and P < C                        Unavailable   First check
+   EPOCH_VALID, P < C, NEWEST < Q, NEWEST + 1 < C   Unavailable   First check
+   Capture stopped and not all resident             Unavailable   Every check
+   Otherwise                                        Wait          Every check
+   ===============================================  ============  ===========
 
-The job is checked once before the pin is raised, so a job whose block has
-already left the window ends with DATA_UNAVAILABLE without pausing capture.
+The job is checked once before the pin is raised, so a job that needs a
+past block that is not resident ends with DATA_UNAVAILABLE without pausing
+capture.
 This first check samples the window 3 cycles after the job is taken, and
 the pin follows 3 cycles later, so a job for the oldest resident block
 fails if the window moves within those cycles.
@@ -195,9 +201,12 @@ that ends without a search.
 
 A waiting job ends with DATA_UNAVAILABLE when capture stops before its
 blocks are complete, or when a restart has come since the job was taken.
-While the window is empty (EPOCH_VALID low) and capture runs, the job
-waits. A job whose every block is covered by stored spectra is not pinned
-and does not wait.
+A needed block that passes C unwritten during an overrun pause does not end
+it earlier. The job then ends at the restart that closes the pause, so the
+next job is taken after that restart and can wait for blocks written after
+it. While the window is empty and capture runs, a job that passed its first
+check waits. A job whose every block is covered by stored spectra is not
+pinned and does not wait.
 
 7. Transform issue
 ==================

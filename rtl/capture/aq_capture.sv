@@ -113,6 +113,7 @@ module aq_capture
   logic                   epoch_valid;
   logic [    EPOCH_W-1:0] newest_epoch;
   logic [    EPOCH_W-1:0] oldest_epoch;
+  logic [    EPOCH_W-1:0] current_epoch;
   logic                   gap;
   logic                   done_event;
   logic                   overflow_event;
@@ -142,6 +143,7 @@ module aq_capture
       .epoch_valid      (epoch_valid),
       .newest_epoch     (newest_epoch),
       .oldest_epoch     (oldest_epoch),
+      .epoch            (current_epoch),
       .gap              (gap),
       .done_event       (done_event),
       .overflow_event   (overflow_event),
@@ -152,20 +154,21 @@ module aq_capture
       .write_data       (write_data)
   );
 
-  assign ctl.running        = running;
-  assign ctl.epoch_valid    = epoch_valid;
-  assign ctl.newest_epoch   = newest_epoch;
-  assign ctl.oldest_epoch   = oldest_epoch;
-  assign ctl.done_event     = done_event;
-  assign ctl.overflow_event = overflow_event;
-  assign ctl.gap_event      = gap_event;
-  assign ctl.overrun_event  = overrun_event;
+  assign ctl.running         = running;
+  assign ctl.epoch_valid     = epoch_valid;
+  assign ctl.newest_epoch    = newest_epoch;
+  assign ctl.oldest_epoch    = oldest_epoch;
+  assign ctl.done_event      = done_event;
+  assign ctl.overflow_event  = overflow_event;
+  assign ctl.gap_event       = gap_event;
+  assign ctl.overrun_event   = overrun_event;
 
-  assign epoch.epoch_valid  = epoch_valid;
-  assign epoch.newest_epoch = newest_epoch;
-  assign epoch.oldest_epoch = oldest_epoch;
-  assign epoch.running      = running;
-  assign epoch.gap          = gap;
+  assign epoch.epoch_valid   = epoch_valid;
+  assign epoch.newest_epoch  = newest_epoch;
+  assign epoch.oldest_epoch  = oldest_epoch;
+  assign epoch.current_epoch = current_epoch;
+  assign epoch.running       = running;
+  assign epoch.gap           = gap;
 
   // ---------------------------------------------------------------------------
   // Snapshot port

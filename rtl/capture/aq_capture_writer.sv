@@ -37,6 +37,7 @@ module aq_capture_writer
     output logic               epoch_valid,
     output logic [EPOCH_W-1:0] newest_epoch,
     output logic [EPOCH_W-1:0] oldest_epoch,
+    output logic [EPOCH_W-1:0] epoch,
     output logic               gap,
 
     // events, at most one per clock
@@ -148,7 +149,6 @@ module aq_capture_writer
   logic                    block_first;
   logic [  AXI_DATA_W-1:0] previous_word;
 
-  logic [     EPOCH_W-1:0] epoch;
   logic [     EPOCH_W-1:0] epoch_reach;
   logic                    pin_allows;
   logic [ SNAP_ADDR_W-1:0] write_ptr;

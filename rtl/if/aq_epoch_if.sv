@@ -9,6 +9,7 @@ interface aq_epoch_if;
   logic               epoch_valid;
   logic [EPOCH_W-1:0] newest_epoch;
   logic [EPOCH_W-1:0] oldest_epoch;
+  logic [EPOCH_W-1:0] current_epoch;
   logic               running;
   logic               gap;
 
@@ -20,6 +21,7 @@ interface aq_epoch_if;
       output epoch_valid,
       output newest_epoch,
       output oldest_epoch,
+      output current_epoch,
       output running,
       output gap,
       input pin_valid,
@@ -30,6 +32,7 @@ interface aq_epoch_if;
       input epoch_valid,
       input newest_epoch,
       input oldest_epoch,
+      input current_epoch,
       input running,
       input gap,
       output pin_valid,

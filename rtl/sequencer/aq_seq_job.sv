@@ -41,6 +41,7 @@ module aq_seq_job
     input  logic               epoch_valid,
     input  logic [EPOCH_W-1:0] newest_epoch,
     input  logic [EPOCH_W-1:0] oldest_epoch,
+    input  logic [EPOCH_W-1:0] current_epoch,
     input  logic               capture_running,
     input  logic               capture_gap,
     output logic               pin_valid,
@@ -196,33 +197,65 @@ module aq_seq_job
   // 32-bit subtraction has a stage of its own.
   logic [EPOCH_W-1:0] first_minus_oldest;
   logic [EPOCH_W-1:0] newest_minus_last;
+  logic [EPOCH_W-1:0] first_minus_current;
+  logic [EPOCH_W-1:0] carry_needed;
+  logic               current_follows;
   logic               before_window;
   logic               after_window;
+  logic               first_past;
+  logic               skipped_after_newest;
   logic               window_valid;
   logic               window_running;
   logic               inside_window;
+  logic               past_missing;
+  logic               window_missing;
   logic               all_resident;
   logic               unavailable;
+  logic               past_unavailable;
 
   assign first_minus_oldest = range_first - oldest_epoch;
-  assign newest_minus_last  = newest_epoch - range_last;
-  assign inside_window      = window_valid && !before_window && !after_window;
+  assign newest_minus_last = newest_epoch - range_last;
+  assign first_minus_current = range_first - current_epoch;
+
+  // Tests current == newest + 1 without a carry chain. Bit k of
+  // newest ^ current is the carry that bit k would need, and each carry must
+  // follow from the bit below.
+  assign carry_needed = newest_epoch ^ current_epoch;
+  assign current_follows = carry_needed[0] &&
+      (carry_needed[EPOCH_W-1:1] == (newest_epoch[EPOCH_W-2:0] & carry_needed[EPOCH_W-2:0]));
+
+  assign inside_window = window_valid && !before_window && !after_window;
+  assign window_missing = (window_valid && before_window) || (!window_running && !inside_window);
+
+  // A block older than the one counting never arrives. With P in the past,
+  // the range fails when the window is empty, or when it runs past NEWEST and
+  // the block after NEWEST was counted without being completed. Only the
+  // first check uses this. A waiting job ends at the restart after an overrun
+  // pause and not before, so the next job is taken after that restart and
+  // can wait for its blocks.
+  assign past_missing = first_past && (!window_valid || (after_window && skipped_after_newest));
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      before_window  <= 1'b0;
-      after_window   <= 1'b0;
-      window_valid   <= 1'b0;
-      window_running <= 1'b0;
-      all_resident   <= 1'b0;
-      unavailable    <= 1'b0;
+      before_window        <= 1'b0;
+      after_window         <= 1'b0;
+      first_past           <= 1'b0;
+      skipped_after_newest <= 1'b0;
+      window_valid         <= 1'b0;
+      window_running       <= 1'b0;
+      all_resident         <= 1'b0;
+      unavailable          <= 1'b0;
+      past_unavailable     <= 1'b0;
     end else begin
-      before_window  <= first_minus_oldest[EPOCH_W-1];
-      after_window   <= newest_minus_last[EPOCH_W-1];
-      window_valid   <= epoch_valid;
-      window_running <= capture_running;
-      all_resident   <= inside_window;
-      unavailable    <= (window_valid && before_window) || (!window_running && !inside_window);
+      before_window        <= first_minus_oldest[EPOCH_W-1];
+      after_window         <= newest_minus_last[EPOCH_W-1];
+      first_past           <= first_minus_current[EPOCH_W-1];
+      skipped_after_newest <= !current_follows;
+      window_valid         <= epoch_valid;
+      window_running       <= capture_running;
+      all_resident         <= inside_window;
+      unavailable          <= window_missing;
+      past_unavailable     <= past_missing;
     end
   end
 
@@ -263,7 +296,7 @@ module aq_seq_job
         if (aborted) begin
           record_load = 1'b1;
         end else if (state == JOB_PRECHECK) begin
-          record_load = (step_count == SETTLE_W'(CHECK_LATENCY)) && unavailable;
+          record_load = (step_count == SETTLE_W'(CHECK_LATENCY)) && (unavailable || past_unavailable);
         end else if (state == JOB_WAIT) begin
           record_load = gap_seen || unavailable;
         end

@@ -97,6 +97,7 @@ module aq_sequencer
       .epoch_valid        (epoch.epoch_valid),
       .newest_epoch       (epoch.newest_epoch),
       .oldest_epoch       (epoch.oldest_epoch),
+      .current_epoch      (epoch.current_epoch),
       .capture_running    (epoch.running),
       .capture_gap        (epoch.gap),
       .pin_valid          (epoch.pin_valid),

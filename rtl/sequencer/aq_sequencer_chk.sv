@@ -35,6 +35,7 @@ module aq_sequencer_chk
     // residency
     input logic               epoch_valid,
     input logic [EPOCH_W-1:0] newest_epoch,
+    input logic [EPOCH_W-1:0] current_epoch,
     input logic               epoch_gap,
     input logic               pin_valid,
     input logic [EPOCH_W-1:0] pin_epoch,
@@ -449,9 +450,14 @@ module aq_sequencer_chk
   logic               complete_seen;
   logic [EPOCH_W-1:0] newest_seen;
   logic [EPOCH_W-1:0] data_after_newest;
+  logic [EPOCH_W-1:0] newest_minus_current;
+  logic [EPOCH_W-1:0] current_seen;
+  logic [EPOCH_W-1:0] current_step;
 
-  assign data_after_pin    = replica_epoch - pin_epoch;
-  assign data_after_newest = newest_seen - replica_epoch;
+  assign data_after_pin       = replica_epoch - pin_epoch;
+  assign data_after_newest    = newest_seen - replica_epoch;
+  assign newest_minus_current = newest_epoch - current_epoch;
+  assign current_step         = current_epoch - current_seen;
 
   // Newest complete block so far. A restart moves the window forward and
   // never back, so a block once complete stays complete.
@@ -462,6 +468,15 @@ module aq_sequencer_chk
     end else if (epoch_valid) begin
       complete_seen <= 1'b1;
       newest_seen   <= newest_epoch;
+    end
+  end
+
+  // The counter and this copy both clear in reset
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      current_seen <= '0;
+    end else begin
+      current_seen <= current_epoch;
     end
   end
 
@@ -480,6 +495,14 @@ module aq_sequencer_chk
   assert property (@(posedge clk) disable iff (!rst_n) pin_valid |=> !pin_valid || $stable(
       pin_epoch
   ));
+
+  // Epoch counter
+  newest_before_current :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    epoch_valid |-> newest_minus_current[EPOCH_W-1]);
+
+  current_steps_by_one :
+  assert property (@(posedge clk) disable iff (!rst_n) current_step <= EPOCH_W'(1));
 
   pin_only_for_job :
   assert property (@(posedge clk) disable iff (!rst_n) pin_valid |-> outstanding);
@@ -562,6 +585,7 @@ bind aq_sequencer aq_sequencer_chk #(
     .busy             (rec.busy),
     .epoch_valid      (epoch.epoch_valid),
     .newest_epoch     (epoch.newest_epoch),
+    .current_epoch    (epoch.current_epoch),
     .epoch_gap        (epoch.gap),
     .pin_valid        (epoch.pin_valid),
     .pin_epoch        (epoch.pin_epoch),

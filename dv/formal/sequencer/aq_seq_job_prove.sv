@@ -28,6 +28,7 @@ module aq_seq_job_prove
     input logic               epoch_valid,
     input logic [EPOCH_W-1:0] newest_epoch,
     input logic [EPOCH_W-1:0] oldest_epoch,
+    input logic [EPOCH_W-1:0] current_epoch,
     input logic               capture_running,
     input logic               capture_gap,
 
@@ -136,6 +137,7 @@ module aq_seq_job_prove
       .epoch_valid        (epoch_valid),
       .newest_epoch       (newest_epoch),
       .oldest_epoch       (oldest_epoch),
+      .current_epoch      (current_epoch),
       .capture_running    (capture_running),
       .capture_gap        (capture_gap),
       .pin_valid          (pin_valid),
@@ -305,8 +307,11 @@ module aq_seq_job_prove
   // ---------------------------------------------------------------------------
   // Capture and host pacing
   // ---------------------------------------------------------------------------
-  logic [AGE_W-1:0] pin_age;
-  logic [AGE_W-1:0] record_age;
+  logic [  AGE_W-1:0] pin_age;
+  logic [  AGE_W-1:0] record_age;
+  logic [EPOCH_W-1:0] newest_minus_current;
+
+  assign newest_minus_current = newest_epoch - current_epoch;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -332,6 +337,7 @@ module aq_seq_job_prove
     if (finish_pending && result_age >= AGE_W'(DELAY)) assume (result_pick);
     if (pin_age >= AGE_W'(DELAY + 8)) assume (!capture_running);
     if (rec_valid && record_age >= AGE_W'(DELAY)) assume (rec_ready);
+    if (epoch_valid) assume (newest_minus_current[EPOCH_W-1]);
   end
 
   // ---------------------------------------------------------------------------
