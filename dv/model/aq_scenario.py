@@ -2,6 +2,7 @@
 # aq_scenario.py  Generated satellites, codes, samples and case folders
 # =============================================================================
 
+import threading
 from pathlib import Path
 
 import numpy as np
@@ -47,29 +48,31 @@ def lfsr_period(taps, stages):
     return None
 
 
-_GOLD_G1 = None
-_GOLD_G2 = None
-_LONG_A = None
-_LONG_B = None
+# Sequences are made once, on first use. Tests run in threads, so the pair is
+# built under a lock and published together.
+_SEQUENCES = {}
+_SEQUENCES_LOCK = threading.Lock()
+
+
+def sequence_pair(name, first_taps, second_taps, stages, length):
+    with _SEQUENCES_LOCK:
+        if name not in _SEQUENCES:
+            _SEQUENCES[name] = (lfsr_sequence(first_taps, stages, length),
+                                lfsr_sequence(second_taps, stages, length))
+        return _SEQUENCES[name]
 
 
 def gold_code(prn):
     # Family member prn is G1 XOR G2 delayed by a delay of its own
-    global _GOLD_G1, _GOLD_G2
-    if _GOLD_G1 is None:
-        _GOLD_G1 = lfsr_sequence(GOLD_G1_TAPS, 10, 1023)
-        _GOLD_G2 = lfsr_sequence(GOLD_G2_TAPS, 10, 1023)
+    g1, g2 = sequence_pair("gold", GOLD_G1_TAPS, GOLD_G2_TAPS, 10, 1023)
     delay = (5 + 37 * prn) % 1023
-    return _GOLD_G1 ^ np.roll(_GOLD_G2, delay)
+    return g1 ^ np.roll(g2, delay)
 
 
 def long_code(prn):
-    global _LONG_A, _LONG_B
-    if _LONG_A is None:
-        _LONG_A = lfsr_sequence(LONG_A_TAPS, 14, 16383)
-        _LONG_B = lfsr_sequence(LONG_B_TAPS, 14, 16383)
+    a, b = sequence_pair("long", LONG_A_TAPS, LONG_B_TAPS, 14, 16383)
     delay = (11 + 613 * prn) % 16383
-    return (_LONG_A ^ np.roll(_LONG_B, delay))[:10230]
+    return (a ^ np.roll(b, delay))[:10230]
 
 
 def code_bits(prn, build):
