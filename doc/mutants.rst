@@ -96,18 +96,16 @@ control rows. A unit's rows join the run once its own tests pass.
    Host                              3        1         Drawn
    Capture                           2        2         Drawn
    Common wrappers (``rtl/common``)  1        1         Drawn
-   Detect                            1        3         Not drawn
-   Spectrum store                    1        1         Not drawn
-   Replica                           0        2         Not drawn
+   Detect                            1        3         Drawn    
+   Spectrum store                    1        1         Drawn    
+   Replica                           0        2         Drawn    
    Total                             15       15
    ================================  =======  ========  =========
 
-The detect, store and replica rows are drawn with ``python3
-scripts/mutants.py draw detect`` (and ``store``, ``replica``) once their RTL
-is stable, and the new rows are committed before they are run. Their entries
-in ``UNITS`` name their tests already: ``dv/detect/run_detect_tests.py`` at
-the ``nb_200`` size for detect, and top-level tests for the store and the
-replica.
+The detect, store and replica rows were drawn after the timing changes of
+those units and committed before their first run. Detect rows run the detect
+testbench (``dv/detect/run_detect_tests.py``) at the ``nb_200`` size, and the
+store and replica rows run top-level tests.
 
 2. Runs
 =======
@@ -179,10 +177,9 @@ figures ``mutants killed`` per unit and in total, with the wall time.
 3. Results
 ==========
 
-Table 6 lists the rows and their results in the last complete run, made with
-``python3 scripts/mutants.py run --jobs 2``, which is ``make mutants`` with
-two jobs, on the committed sources with the files of this flow added. All 22
-rows were killed, and none is waived.
+Table 6 lists the rows and their results in the last complete run, the
+``mutants`` entry of ``make ci`` run by ``.ci/run`` in a clean clone with four
+jobs. All 30 rows were killed, and none is waived.
 
 .. table:: Table 6. Mutants and results
 
@@ -211,16 +208,23 @@ rows were killed, and none is waived.
    21  Common     control   stuck_at_zero           aq_async_fifo.sv:141                 async_fifo      killed
    22  Common     datapath  stuck_at_zero           aq_sync.sv:56                        sync            killed
    23  Sequencer  control   stuck_at_zero           aq_seq_job.sv:264                    abort_waiting   killed
+   24  Detect     control   flip_constant           aq_detect_lane.sv:88                 nb_200          killed
+   25  Detect     datapath  add_to_subtract         aq_detect_lane.sv:292                nb_200          killed
+   26  Detect     datapath  stuck_at_zero           aq_detect_merge.sv:236               nb_200          killed
+   27  Detect     datapath  stuck_at_zero           aq_detect_lane.sv:300                nb_200          killed
+   28  Replica    datapath  flip_constant           aq_replica_carrier.sv:69             basic           killed
+   29  Replica    datapath  stuck_at_zero           aq_replica.sv:84                     basic           killed
+   30  Store      control   invert_condition        aq_spectrum_store.sv:622             back_to_back    killed
+   31  Store      datapath  stuck_at_zero           aq_store_mult.sv:41                  basic           killed
    ==  =========  ========  ======================  ===================================  ==============  ================
 
-The same run took 918 s of wall time with two jobs, starting from an empty
-ccache, on a shared 8-core machine. ``make mutants`` runs four jobs on 8
-cores, and its time for all 30 rows has not been measured.
+That run took 1,037 s of wall time with four jobs on 8 cores, alongside the
+other tests of ``make ci``.
 
 3.1 Survivors
 -------------
 
-Five rows survived their first test and now name the test that kills them.
+Six rows survived their first test and now name the test that kills them.
 
 * Row 10 sets the slot probe index to zero, which only matters in a group of
   more than one block. ``back_to_back`` runs jobs of one block only, so the row
@@ -240,7 +244,8 @@ Five rows survived their first test and now name the test that kills them.
   alone with free AXI read, job queue and reset inputs.
 * Row 16 clears the ZERO_POWER interrupt event. Narrowband samples are never
   zero, so only a wideband job on all-zero input gives a zero grid, and the
-  only such test (``wb_zero_constant``) is a known issue. The row now names
+  only such test (``wb_zero_constant``) was a known issue when the row was
+  drawn. The row now names
   ``zero_power`` in ``dv/mutants/top_mutant_tests.py``, which runs that job
   alone and checks the record, IRQ_STATUS and the ``irq`` output.
 * Row 22 resets the synchronizer stages to zero instead of RESET_VALUE. Every
@@ -248,6 +253,14 @@ Five rows survived their first test and now name the test that kills them.
   cannot see it. The row now names ``sync``, the testbench
   ``dv/mutants/tb_aq_sync.sv``, which checks three ``aq_sync`` builds with
   non-zero reset values against a delay-line model under random resets.
+
+* Row 28 inverts the carry out of the low half of the carrier phase. At the
+  offset words of ``basic`` the carrier drifts by about 34 Hz, which moves the
+  record by less than its tolerance, and the data transforms still matched
+  their wipe-off to the 0.999 correlation that names a transform's kind. The
+  top-level checker now also compares every code and data transform input
+  with the model's replica and wipe-off and asks for 40 dB (55 dB is measured
+  on the design), so ``basic`` kills the row (32 dB on the mutant).
 
 Row 23 replaced row 11, which did not build (``'0`` assigned to an enum
 state). Its rule test was ``back_to_back``, which has no abort, so it was set

@@ -174,7 +174,10 @@ signal changes the power of a bin holding all the signal energy by at most
 0.63 % (0.03 dB), a third of the record tolerance, and the limit leaves 20 dB
 for inputs that use only part of the 20-bit range. The checker names each
 transform's kind by matching its input against the case's code replicas and
-wiped blocks, and the worst SQNR of each kind is printed.
+wiped blocks, and the worst SQNR of each kind is printed. The input of every
+code and data transform must also be within 40 dB of the model's code replica
+or wipe-off after one complex scale factor. The design reaches 55 dB on data
+inputs, which the 10-bit carrier table limits.
 
 4. Schedule and transform speed
 ===============================
@@ -323,16 +326,32 @@ reach fails that test.
                              wb_residency                DATA_UNAVAILABLE, OVERRUN                       OLDEST_EPOCH - 1
    Wideband limits           wb_limits, wb_t15   WB      T = 16 BAD_DESCRIPTOR, T = 15 OK in continuous  OVERRUN during the T = 15 job
                                                          capture
+   Overrun restart           overrun_restart     NB      Window held while a pinned job pauses capture,  Jobs on epochs dropped in the pause and
+                                                         restart at the next aligned epoch, later job    one after the restart
+                                                         OK against the model
+   Unaligned start           unaligned_start     NB      START at epochs 1, 6 and 11 restarts at 4, 8    Jobs on counted but unwritten blocks
+                                                         and 12, window registers, records
+   Front-end overflow        fe_overflow         NB      CAPTURE_OVERFLOW, CAPTURE_GAP and irq, window   A word dropped at a full FIFO
+                                                         cleared, later job OK
+   Past block                past_epoch          NB      DATA_UNAVAILABLE at once for a past block that  Job taken while the window is empty
+                                                         is not resident
+   Zero power                zero_power          WB      ZERO_POWER in the record, IRQ_STATUS and irq    All-zero wideband block
+   Abort while waiting       abort_waiting       NB      ABORTED record and ABORT_SEQ                    Job waiting for its block
    Every transform           every test          NB, WB  SQNR of 50 dB against ``numpy.fft.fft``, span   Code, data and correlation kinds
-                                                         within the transform speed, transform protocol
+                                                         within the transform speed, transform
+                                                         protocol, code and data inputs within 40 dB of
+                                                         the model's replica and wipe-off
    ========================  ==================  ======  ==============================================  ==========================================
 
 The tests ``speed_long``, ``wb_residency``, ``wb_t15``, ``wb_sweep`` and
 ``wb_sweep_long`` are long and run with the argument ``long``.
 
-The top-level tests do not cover CAPTURE_OVERFLOW or an interrupt event that
-meets its W1C clear in the same clock, because neither can be placed from the
-ports at a known clock.
+The top-level tests do not cover an interrupt event that meets its W1C clear
+in the same clock, because it cannot be placed from the ports at a known
+clock. The tests ``overrun_restart``, ``unaligned_start``, ``fe_overflow`` and
+``past_epoch`` are in ``dv/top/top_capture_tests.py``, and ``zero_power`` and
+``abort_waiting`` in ``dv/mutants/top_mutant_tests.py``, which runs them with
+its own command.
 
 7. Figures
 ==========
