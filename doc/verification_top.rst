@@ -177,7 +177,7 @@ transform's kind by matching its input against the case's code replicas and
 wiped blocks, and the worst SQNR of each kind is printed. The input of every
 code and data transform must also be within 40 dB of the model's code replica
 or wipe-off after one complex scale factor. The design reaches 55 dB on data
-inputs, which the 10-bit carrier table limits.
+inputs.
 
 4. Schedule and transform speed
 ===============================
