@@ -117,8 +117,9 @@ set by the detector.
 4. Coverage figures
 ===================
 
-Table 3 gives the figures measured by ``make coverage``. The run took 52
-minutes with two parallel jobs on a loaded machine, builds included.
+Table 3 gives the figures measured by ``make coverage`` as the ``coverage``
+entry of ``make ci``, run by ``.ci/run`` in a clean clone on 8 cores next to the
+other tests. The run took 36 minutes, builds included.
 
 .. table:: Table 3. Coverage figures (``make coverage``)
 
@@ -127,18 +128,18 @@ minutes with two parallel jobs on a loaded machine, builds included.
    ==========  ===========  ========  =============  ==========
    capture     30           100.0 %   82             100.0 %
    common      22           100.0 %   38             100.0 %
-   detect      155          98.7 %    150            96.7 %
+   detect      153          98.7 %    150            96.7 %
    host        64           96.9 %    110            99.1 %
    replica     552          99.8 %    72             100.0 %
    sequencer   84           98.8 %    168            97.6 %
-   store       95           100.0 %   90             97.8 %
+   store       94           100.0 %   88             96.6 %
    top         1            100.0 %   2              100.0 %
-   transform   655          97.9 %    170            100.0 %
-   Total       1,658        98.8 %    882            98.6 %
+   transform   650          97.8 %    170            100.0 %
+   Total       1,650        98.8 %    880            98.5 %
    ==========  ===========  ========  =============  ==========
 
-Every unit meets the target. The test ``clip_reuse`` was on the known-issues
-list in that run and failed, so its data is not in the figures.
+Every unit meets the target. The test ``clip_reuse`` is on the known-issues
+list and fails, so its data is not in the figures.
 
 5. Points not hit
 =================

@@ -77,14 +77,15 @@ make ci
 
 It runs lint (Verilator `-Wall` and slang on both builds), elaboration
 (Yosys with `read_slang`, no latch, loop, undriven or multiply driven net), and
-every test of `dv/testlist.txt` (unit and top-level testbenches, the proofs
-and coverage), and it ends with the line `N passed, N failed`. A listed known
-failure is reported as XFAIL and does not fail the run. On eight cores the run
-takes about 30 minutes. `.ci/run` checks and installs the tools and then calls `make ci`.
-`make lint`, `make elab` and `make test` run the parts.
+every test of `dv/testlist.txt` (unit and top-level testbenches, the proofs,
+the mutants and coverage), and it ends with the line `N passed, N failed`. A
+listed known failure is reported as XFAIL and does not fail the run. On eight
+cores the run takes about 70 minutes. `.ci/run` checks and installs the
+tools and then calls `make ci`. `make lint`, `make elab`, `make test`,
+`make mutants` and `make coverage` run the parts.
 
 Tools: Verilator 5.052, slang, Yosys with `read_slang`, SymbiYosys with Yices,
-Icarus Verilog, Python 3 with NumPy, GNU make and g++.
+Icarus Verilog, Python 3 with NumPy, GNU make, g++ and ccache.
 
 ## Measured results
 
@@ -94,69 +95,71 @@ Each figure names the test of `make test` that measured it.
 | --- | --- | --- | --- |
 | Transform SQNR, 5,000 points, worst of 200 vectors | 88.75 dB | at least 70 dB | `transform_sqnr_5000` |
 | Transform SQNR, 20,000 points, worst of 200 vectors | 86.74 dB | at least 70 dB | `transform_sqnr_20000` |
-| Cycles per 5,000-point transform | 5,361 | at most 6,000 | `transform_sqnr_5000` |
-| Cycles per 20,000-point transform | 26,135 | at most 27,500 | `transform_sqnr_20000` |
-| Search cycles per code per block, narrowband, T = 1 / 8 / 16 / 17 | 242,451 / 237,296 / 236,926 / 239,432 | at most 280,000 | `top_nb_speed` |
-| Search cycles per code per block, narrowband, T = 64 | 258,179 | at most 280,000 | `top_nb_speed` |
-| Peak-cell agreement with the float64 model, 200 scenarios at 40 dB-Hz | 99.00 % | at least 99 % | `top_nb_sweep` |
-| Worst peak-to-floor ratio error in the same sweep | 0.0122 dB | at most 0.1 dB | `top_nb_sweep` |
+| Cycles per 5,000-point transform | 5,374 | at most 6,000 | `transform_sqnr_5000` |
+| Cycles per 20,000-point transform | 26,150 | at most 27,500 | `transform_sqnr_20000` |
+| Worst transform span in the engine, narrowband and wideband | 5,374 and 26,150 | at most 6,000 and 27,500 | `top_nb_jobs`, `top_wb` |
+| Search cycles per code per block, narrowband, T = 1 / 8 / 9 / 16 / 17 | 245,219 / 240,311 / 241,799 / 240,712 / 243,645 | at most 280,000 | `top_nb_speed` |
+| Search cycles per code per block, narrowband, T = 64 | 265,102 | at most 280,000 | `top_nb_speed` |
+| Data and correlation transforms per job, narrowband T = 1, 8, 9, 16, 17, 64 and wideband T = 1, 4, 5, 15 | equal to the schedule in every job | schedule of `doc/sequencer.rst` | `top_nb_speed`, `top_wb`, `top_wb_t15` |
+| Peak-cell agreement with the float64 model, 200 scenarios at 40 dB-Hz, narrowband | 99.50 % | at least 99 % | `top_nb_sweep` |
+| Worst peak-to-floor ratio error in the same sweep | 0.0080 dB | at most 0.1 dB | `top_nb_sweep` |
+| Peak-cell agreement, 40 scenarios at 40 dB-Hz, wideband | 97.50 % (one miss) | at least 99 % | `top_wb_sweep` |
 | Bank-conflict freedom of every pass type, 8 x 25, 8 x 125, 32 x 25 | proved, k-induction | proof | `formal_transform` |
 | Ordered, exactly-once job records (job intake unit, abstract neighbours) | proved, k-induction | proof | `formal_sequencer` |
-| Line and branch coverage of the RTL, whole design | 98.5 % and 97.7 % | 90 % | `coverage` |
-| Lowest unit coverage (capture lines, store branches) | 83.3 % and 85.7 % | 90 % | `coverage` |
+| Line and branch coverage of the RTL, whole design | 98.8 % and 98.5 % | 90 % | `coverage` |
+| Lowest unit coverage (host lines, detect branches) | 96.9 % and 96.7 % | 90 % | `coverage` |
+| Mutants killed, 30 rows over every unit, half in control logic | 30 of 30, none waived | every row killed or waived, at most two waived | `mutants` |
 
-The 200-scenario sweep agrees on exactly 99 % of trials. Its two misses are
-near-ties within 0.02 dB and are printed as a list by the test.
+The narrowband sweep misses one of 200 trials (PRN 30 of snapshot 3011, where
+the record names cell 25 and the model cell 7), which the test prints. The transform counts are checked in order, kind, epoch and offset
+against a replay of the specified schedule. For S < T < 2S the plan's table
+gives only an upper bound (102 data transforms at T = 17), and the design
+does fewer (42) because it reuses tagged slots.
 
 ## Synthesis
 
 `make synth` runs the stock OpenROAD flow on ASAP7 up to a timing report at the
 slow corner, with the configuration and constraints in `syn/`. RAMs over 4,096
 bits are mapped to the platform's RAM macros by the wrappers when `AQ_ASAP7` is
-defined. Synthesis is not part of `make ci`. Table figures are from one run of
-the full-size narrowband design, before placement, with ideal clocks.
+defined. Synthesis is not part of `make ci`. The figures below are from
+`make synth` on the full-size narrowband design as committed, before placement,
+with ideal clocks. The first run missed 600 MHz by 2,096 ps, mostly on the
+detect lane index, the transform multipliers and the store bank enables. Those
+paths were then pipelined or duplicated, and the second run meets the clock.
 
-| Figure | Measured | Target |
-| --- | --- | --- |
-| Standard cells | 334,884 | none |
-| Macros | 400 (85 fakeram7_2048x39, 315 fakeregfile_128x64) | none |
-| Area | 420,687 um2 (macros 376,375 um2) | none |
-| Worst setup slack at 600 MHz | -2,096 ps | 0 ps or better |
-| Failing endpoints | 4,679 | none |
+| Figure | First run | Second run | Target |
+| --- | --- | --- | --- |
+| Standard cells | 334,884 | 357,148 | none |
+| Macros | 400 | 405 (85 fakeram7_2048x39, 320 fakeregfile_128x64) | none |
+| Area | 420,687 um2 | 427,088 um2 (macros 377,780 um2) | none |
+| Worst setup slack at 600 MHz | -2,096 ps | +28.4 ps | 0 ps or better |
+| Failing endpoints | 4,679 | 0 | none |
+| Worst hold slack, fast corner, ideal clocks | -6.8 ps | -6.8 ps | repaired in layout |
 
 ## Known issues
 
 Each line is a failing test, a missed target or a feature not yet built.
 
-- `zero_constant`, `wb_zero_constant` (failing, listed in
-  `dv/top/known_issues.txt`): correlation transforms of constant input reach
-  only 26.5 dB (narrowband) and 34.7 dB (wideband) SQNR, because their input
-  uses 11 of the 20 bits and the first pass still shifts right by 2. PEAK is
-  0.12 dB above the model. The all-zero cases pass.
-- `clip_reuse` (failing): a full-scale constant input does not make any data
-  transform clip, so reuse of a clipped spectrum is not exercised from the
-  ports. The sticky saturation bit per slot exists in the RTL but is not
-  covered by a top-level test.
-- Timing at 600 MHz is missed by 2,096 ps after synthesis (`make synth`, one
-  run). The worst path is the detect lane's sample index, which drives 277
-  loads in the top-K lists. Other long paths are the partial products of
-  `aq_xf_mul`, the three-operand add of `aq_xf_wino5`, the power sum of
-  `aq_detect_lane`, the 32-bit carrier phase add of `aq_replica_carrier` and
-  the unregistered bank enables of `aq_spectrum_store`. None is fixed yet.
-- Mutation testing covers the transform only (8 rows in
-  `dv/mutants/mutants.tsv`). Mutant 4 survives, because the test `reset` builds
-  no 32-point size, so `make mutants` fails and is not part of `make ci`. The
-  other units have no mutant rows yet.
-- The wideband detection sweep (`wb_sweep`) has not completed a run and is not
-  part of `make ci`, so there is no wideband detection-agreement figure.
-- A job across a restart is tested for a restart after a front-end reset
-  (`tag_gap`), but not for the restart that ends an overrun pause.
-- Coverage misses 90 % in two units (`coverage`, listed in
-  `dv/known_failures.txt`): capture lines reach 83.3 % and store branches
-  85.7 %, because no test starts capture at an unaligned epoch, drops a word at
-  a full FIFO or makes a data transform clip. `doc/coverage.rst` lists the
-  exclusions with their reasons.
-- Place and route (`make pnr`) and gate-level simulation have not been run.
+- `clip_reuse` (failing, listed in `dv/top/known_issues.txt`): no data
+  transform clips on full-scale constant input, and the bounds of the
+  specification keep every first pass below the clip. The reuse of a clipped
+  spectrum therefore cannot be exercised from the ports. The proof
+  `formal_seq_saturated` checks only the sequencer's part, that a record
+  carries SATURATED when the loop or detect flag was set.
+- `wb_sweep` (failing, listed in `dv/top/known_issues.txt`): the wideband sweep
+  agrees with the model on 97.5 % of its 40 trials, below the 99 % target. The
+  one miss is a noise peak 0.0003 dB below the model's peak in another cell,
+  within the record tolerance. The 200-trial version (`wb_sweep_long`) is not
+  part of `make ci` and has not completed a run.
+- Timing is met before placement only. The repository has no layout target,
+  place and route and gate-level simulation have not been run, and the setup
+  margin of 28.4 ps leaves little room for wire loads.
 - The specification allows a stored spectrum to make its block available after
   the block has left the snapshot ring. The sequencer reuses stored spectra
   that way only when 2T <= S.
+- The valid, tag and shift pipelines of the four transform kernels
+  (`aq_xf_r5`, `aq_xf_p8`, `aq_xf_p16`, `aq_xf_p2`) are written out in each
+  kernel rather than shared in one module.
+- Coverage and mutants are measured on one 8-core machine. `make ci` took 70
+  minutes there, 36 of them in `coverage`, so a machine with two cores may
+  not finish it within two hours.
