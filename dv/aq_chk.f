@@ -11,3 +11,4 @@ rtl/store/aq_spectrum_store_chk.sv
 rtl/detect/aq_detect_chk.sv
 rtl/sequencer/aq_sequencer_chk.sv
 rtl/host/aq_host_chk.sv
+rtl/top/aq_top_chk.sv

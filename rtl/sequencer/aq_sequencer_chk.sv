@@ -5,7 +5,8 @@
 module aq_sequencer_chk
   import aq_pkg::*;
 #(
-    parameter bit WIDEBAND = 1'b0
+    parameter  bit WIDEBAND = 1'b0,
+    localparam int LENGTH_W = $clog2(slots_of(WIDEBAND) + 1)
 ) (
     input logic clk,
     input logic rst_n,
@@ -85,7 +86,16 @@ module aq_sequencer_chk
     input logic [slots_of(WIDEBAND)-1:0][EPOCH_W-1:0] tag_epoch,
     input logic [slots_of(WIDEBAND)-1:0]              tag_offset,
     input logic [slots_of(WIDEBAND)-1:0][PHASE_W-1:0] tag_centre,
-    input logic                                       assign_starved
+    input logic                                       assign_starved,
+
+    // cover point sources
+    input logic [ EPOCH_W-1:0] oldest_epoch,
+    input logic                tag_flush,
+    input logic                group_setup_start,
+    input logic [LENGTH_W-1:0] group_setup_length,
+    input logic                group_keep_both,
+    input logic                tag_compare_valid,
+    input logic                tag_compare_hit
 );
 
   localparam int SLOTS = slots_of(WIDEBAND);
@@ -558,6 +568,73 @@ module aq_sequencer_chk
   assert property (@(posedge clk) disable iff (!rst_n)
     rec_fire |-> release_count + 2'(job_chip_release) == 2'(out_status == ST_OK));
 
+  // ---------------------------------------------------------------------------
+  // Cover points
+  // ---------------------------------------------------------------------------
+  logic [FLAGS_W-1:0] rec_flags;
+  logic [EPOCH_W-1:0] start_after_oldest;
+
+  assign rec_flags          = rec_data[0][15:8];
+  assign start_after_oldest = out_start_epoch - oldest_epoch;
+
+  // Record status and flags
+  cp_record_status_ok :
+  cover property (@(posedge clk) disable iff (!rst_n) rec_fire && rec_status == ST_OK);
+
+  cp_record_status_desc_error :
+  cover property (@(posedge clk) disable iff (!rst_n) rec_fire && rec_status == ST_DESC_ERROR);
+
+  cp_record_status_code_error :
+  cover property (@(posedge clk) disable iff (!rst_n) rec_fire && rec_status == ST_CODE_ERROR);
+
+  cp_record_status_bad_descriptor :
+  cover property (@(posedge clk) disable iff (!rst_n)
+    rec_fire && rec_status == ST_BAD_DESCRIPTOR);
+
+  cp_record_status_data_unavailable :
+  cover property (@(posedge clk) disable iff (!rst_n)
+    rec_fire && rec_status == ST_DATA_UNAVAILABLE);
+
+  cp_record_status_aborted :
+  cover property (@(posedge clk) disable iff (!rst_n) rec_fire && rec_status == ST_ABORTED);
+
+  cp_record_flag_detect :
+  cover property (@(posedge clk) disable iff (!rst_n) rec_fire && rec_flags[FLAG_DETECT]);
+
+  cp_record_flag_saturated :
+  cover property (@(posedge clk) disable iff (!rst_n) rec_fire && rec_flags[FLAG_SATURATED]);
+
+  cp_record_flag_zero_power :
+  cover property (@(posedge clk) disable iff (!rst_n) rec_fire && rec_flags[FLAG_ZERO_POWER]);
+
+  // Refill groups and slot tags
+  cp_seq_refill_group_of_slots :
+  cover property (@(posedge clk) disable iff (!rst_n)
+    group_setup_start && !group_keep_both && 32'(group_setup_length) == SLOTS);
+
+  cp_seq_refill_group_of_half_slots :
+  cover property (@(posedge clk) disable iff (!rst_n)
+    group_setup_start && group_keep_both && 32'(group_setup_length) == SLOTS / 2);
+
+  cp_seq_tag_hit :
+  cover property (@(posedge clk) disable iff (!rst_n) tag_compare_valid && tag_compare_hit);
+
+  cp_seq_tag_miss :
+  cover property (@(posedge clk) disable iff (!rst_n) tag_compare_valid && !tag_compare_hit);
+
+  cp_seq_gap_then_tag_invalidation :
+  cover property (@(posedge clk) disable iff (!rst_n) tag_flush && tag_valid != '0);
+
+  // A job that starts on a block older than the window runs only on stored
+  // spectra, because a missing block that is not stored ends the job first.
+  cp_seq_spectrum_reused_after_block_left_ring :
+  cover property (@(posedge clk) disable iff (!rst_n)
+    detect_job_start && epoch_valid && start_after_oldest[EPOCH_W-1]);
+
+  cp_seq_job_on_oldest_epoch :
+  cover property (@(posedge clk) disable iff (!rst_n)
+    detect_job_start && epoch_valid && out_start_epoch == oldest_epoch);
+
 endmodule
 
 bind aq_sequencer aq_sequencer_chk #(
@@ -624,5 +701,12 @@ bind aq_sequencer aq_sequencer_chk #(
     .tag_epoch        (u_slots.tag_epoch),
     .tag_offset       (u_slots.tag_offset),
     .tag_centre       (u_slots.tag_centre),
-    .assign_starved   (u_slots.setup_busy && (u_slots.assign_pending != '0) && (u_slots.free == '0))
+    .assign_starved   (u_slots.setup_busy && (u_slots.assign_pending != '0) && (u_slots.free == '0)),
+    .oldest_epoch      (epoch.oldest_epoch),
+    .tag_flush         (tag_flush),
+    .group_setup_start (u_loop.setup_start),
+    .group_setup_length(u_loop.setup_length),
+    .group_keep_both   (u_loop.setup_keep_both),
+    .tag_compare_valid (u_slots.compare_valid),
+    .tag_compare_hit   (|u_slots.match_this)
 );
