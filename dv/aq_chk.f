@@ -9,6 +9,7 @@ rtl/replica/aq_replica_chk.sv
 rtl/capture/aq_capture_chk.sv
 rtl/store/aq_spectrum_store_chk.sv
 rtl/detect/aq_detect_chk.sv
+rtl/detect/aq_detect_merge_chk.sv
 rtl/sequencer/aq_sequencer_chk.sv
 rtl/host/aq_host_chk.sv
 rtl/top/aq_top_chk.sv

@@ -33,7 +33,12 @@ module aq_capture_chk
     input logic [SNAP_ADDR_W-1:0] write_addr,
     input logic                   ram_en,
     input logic                   ram_we,
-    input logic [SNAP_ADDR_W-1:0] ram_addr
+    input logic [SNAP_ADDR_W-1:0] ram_addr,
+
+    // writer decisions
+    input logic one_shot,
+    input logic writing,
+    input logic pause
 );
 
   localparam int POINTS = points_of(n1_of(WIDEBAND), R5_DIGITS_FULL);
@@ -205,6 +210,68 @@ module aq_capture_chk
   overrun_is_pulse :
   assert property (@(posedge clk) disable iff (!rst_n) overrun_event |=> !overrun_event);
 
+  // ---------------------------------------------------------------------------
+  // Cover points
+  // ---------------------------------------------------------------------------
+  capture_mode_e mode_now;
+  capture_mode_e mode_before;
+
+  assign mode_now = !running ? CAP_STOP : (one_shot ? CAP_ONE_SHOT : CAP_CONTINUOUS);
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      mode_before <= CAP_STOP;
+    end else begin
+      mode_before <= mode_now;
+    end
+  end
+
+  // Modes
+  cp_capture_mode_stop :
+  cover property (@(posedge clk) disable iff (!rst_n)
+    mode_now == CAP_STOP && mode_before != CAP_STOP);
+
+  cp_capture_mode_continuous :
+  cover property (@(posedge clk) disable iff (!rst_n) mode_now == CAP_CONTINUOUS);
+
+  cp_capture_mode_one_shot :
+  cover property (@(posedge clk) disable iff (!rst_n) mode_now == CAP_ONE_SHOT);
+
+  // Changes between modes
+  cp_capture_stop_to_continuous :
+  cover property (@(posedge clk) disable iff (!rst_n)
+    mode_before == CAP_STOP && mode_now == CAP_CONTINUOUS);
+
+  cp_capture_stop_to_one_shot :
+  cover property (@(posedge clk) disable iff (!rst_n)
+    mode_before == CAP_STOP && mode_now == CAP_ONE_SHOT);
+
+  cp_capture_continuous_to_stop :
+  cover property (@(posedge clk) disable iff (!rst_n)
+    mode_before == CAP_CONTINUOUS && mode_now == CAP_STOP);
+
+  cp_capture_continuous_to_one_shot :
+  cover property (@(posedge clk) disable iff (!rst_n)
+    mode_before == CAP_CONTINUOUS && mode_now == CAP_ONE_SHOT);
+
+  cp_capture_one_shot_to_stop :
+  cover property (@(posedge clk) disable iff (!rst_n)
+    mode_before == CAP_ONE_SHOT && mode_now == CAP_STOP);
+
+  cp_capture_one_shot_to_continuous :
+  cover property (@(posedge clk) disable iff (!rst_n)
+    mode_before == CAP_ONE_SHOT && mode_now == CAP_CONTINUOUS);
+
+  // Pin and overrun
+  cp_capture_pin_abandons_block :
+  cover property (@(posedge clk) disable iff (!rst_n) writing && pause);
+
+  cp_capture_overrun :
+  cover property (@(posedge clk) disable iff (!rst_n) overrun_event);
+
+  cp_capture_gap :
+  cover property (@(posedge clk) disable iff (!rst_n) gap_event);
+
 endmodule
 
 bind aq_capture aq_capture_chk #(
@@ -230,5 +297,8 @@ bind aq_capture aq_capture_chk #(
     .write_addr    (write_addr),
     .ram_en        (ram_en),
     .ram_we        (ram_we),
-    .ram_addr      (ram_addr)
+    .ram_addr      (ram_addr),
+    .one_shot      (u_writer.one_shot),
+    .writing       (u_writer.writing_now),
+    .pause         (u_writer.pause_now)
 );

@@ -253,6 +253,47 @@ module aq_detect_chk
       int'(peak_index), int'(second_index)
   ) > EXCLUSION);
 
+  // ---------------------------------------------------------------------------
+  // Cover points
+  // ---------------------------------------------------------------------------
+  int second_distance;
+
+  // Circular distance of the second peak from the peak
+  always_comb begin
+    second_distance = int'(second_index) - int'(peak_index);
+    if (second_distance < 0) second_distance = second_distance + POINTS;
+    if (second_distance > POINTS / 2) second_distance = POINTS - second_distance;
+  end
+
+  cp_detect_peak_index_first :
+  cover property (@(posedge clk) disable iff (!rst_n)
+    result_valid && !zero_power && peak_index == '0);
+
+  cp_detect_peak_index_last :
+  cover property (@(posedge clk) disable iff (!rst_n)
+    result_valid && !zero_power && int'(peak_index) == POINTS - 1);
+
+  cp_detect_peak_cell_first :
+  cover property (@(posedge clk) disable iff (!rst_n)
+    result_valid && !zero_power && peak_cell == '0);
+
+  cp_detect_peak_cell_last :
+  cover property (@(posedge clk) disable iff (!rst_n)
+    result_valid && !zero_power && int'(peak_cell) == CELLS - 1);
+
+  cp_detect_second_peak_outside_exclusion :
+  cover property (@(posedge clk) disable iff (!rst_n)
+    result_valid && second_mant != '0 && second_distance == EXCLUSION + 1);
+
+  cp_detect_detection_set :
+  cover property (@(posedge clk) disable iff (!rst_n) result_valid && detected);
+
+  cp_detect_detection_clear :
+  cover property (@(posedge clk) disable iff (!rst_n) result_valid && !detected);
+
+  cp_detect_zero_floor :
+  cover property (@(posedge clk) disable iff (!rst_n) result_valid && floor_mant == '0);
+
 endmodule
 
 bind aq_detect aq_detect_chk #(

@@ -25,7 +25,11 @@ module aq_host_chk
     input logic                    s_axil_rvalid,
     input logic                    s_axil_rready,
     input logic [RING_INDEX_W-1:0] res_prod,
-    input logic [RING_INDEX_W-1:0] res_size
+    input logic [RING_INDEX_W-1:0] res_size,
+    input logic                    ring_full,
+    input logic                    record_busy,
+    input logic                    halted,
+    input logic                    resume
 );
 
   localparam int PAGE_BYTES = 4096;
@@ -115,6 +119,17 @@ module aq_host_chk
       res_prod
   ) + 1'b1 || res_prod == '0);
 
+  // ---------------------------------------------------------------------------
+  // Cover points
+  // ---------------------------------------------------------------------------
+  // Ring space is checked only ahead of the address, so a full ring with the
+  // writer busy and not halted means a record waits for space.
+  cp_host_result_ring_full :
+  cover property (@(posedge clk) disable iff (!rst_n) ring_full && record_busy && !halted);
+
+  cp_host_record_error_then_resume :
+  cover property (@(posedge clk) disable iff (!rst_n) halted && resume);
+
 endmodule
 
 bind aq_host aq_host_chk u_host_chk (
@@ -138,5 +153,9 @@ bind aq_host aq_host_chk u_host_chk (
     .s_axil_rvalid(s_axil_rvalid),
     .s_axil_rready(s_axil_rready),
     .res_prod     (res_prod),
-    .res_size     (res_size)
+    .res_size     (res_size),
+    .ring_full    (u_record.ring_full),
+    .record_busy  (u_record.busy),
+    .halted       (halted),
+    .resume       (resume)
 );

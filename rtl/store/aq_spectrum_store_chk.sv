@@ -38,7 +38,8 @@ module aq_spectrum_store_chk
     input logic [LANES-1:0][ROTATE_W-1:0] bank_of_lane,
     input logic                           scan_issue,
     input logic                           scan_busy,
-    input logic [LANES-1:0]               product_overflow
+    input logic [LANES-1:0]               product_overflow,
+    input logic                           stored_clip
 );
 
   localparam int COUNT_W = $clog2(BEATS + 1);
@@ -151,6 +152,12 @@ module aq_spectrum_store_chk
   assert property (@(posedge clk) disable iff (!rst_n)
     done && write_pending |-> !write_armed && write_beats == COUNT_W'(BEATS));
 
+  // ---------------------------------------------------------------------------
+  // Cover points
+  // ---------------------------------------------------------------------------
+  cp_store_component_clipped :
+  cover property (@(posedge clk) disable iff (!rst_n) write_beat && stored_clip);
+
 endmodule
 
 bind aq_spectrum_store aq_spectrum_store_chk #(
@@ -177,5 +184,6 @@ bind aq_spectrum_store aq_spectrum_store_chk #(
     .bank_of_lane    (bank_of_lane),
     .scan_issue      (scan_issue),
     .scan_busy       (scan_busy),
-    .product_overflow(product_overflow)
+    .product_overflow(product_overflow),
+    .stored_clip     (|narrow_clip)
 );

@@ -24,17 +24,19 @@ module aq_top_chk
     input logic s_axil_rready,
 
     // AXI4 manager
-    input logic m_axi_awvalid,
-    input logic m_axi_awready,
-    input logic m_axi_wvalid,
-    input logic m_axi_wready,
-    input logic m_axi_bvalid,
-    input logic m_axi_bready,
-    input logic m_axi_arvalid,
-    input logic m_axi_arready,
-    input logic m_axi_rvalid,
-    input logic m_axi_rready,
-    input logic m_axi_rlast,
+    input logic       m_axi_awvalid,
+    input logic       m_axi_awready,
+    input logic       m_axi_wvalid,
+    input logic       m_axi_wready,
+    input logic       m_axi_bvalid,
+    input logic       m_axi_bready,
+    input logic [1:0] m_axi_bresp,
+    input logic       m_axi_arvalid,
+    input logic       m_axi_arready,
+    input logic       m_axi_rvalid,
+    input logic       m_axi_rready,
+    input logic       m_axi_rlast,
+    input logic [1:0] m_axi_rresp,
 
     // abort, transforms and detect
     input logic        abort_request,
@@ -58,27 +60,29 @@ module aq_top_chk
 );
 
   localparam logic [1:0] QUEUE_FULL = 2'd2;
+  localparam logic [1:0] RESP_SLVERR = 2'b10;
+  localparam logic [1:0] RESP_DECERR = 2'b11;
 
   // ---------------------------------------------------------------------------
   // Helper state
   // ---------------------------------------------------------------------------
-  logic                  rst_n_before;
-  logic                  fe_rst_n_before;
-  logic                  fe_rst_n_seen;
-  logic [           2:0] reads_open;
-  logic                  read_open;
-  logic                  read_descriptor;
-  logic                  reads_descriptor;
-  logic [AXI_ADDR_W-1:0] ring_offset;
-  logic                  write_open;
-  logic                  record_writing;
-  logic                  in_flight;
-  xform_kind_e           flight_kind;
-  logic                  search_started;
-  logic                  job_result;
-  logic                  job_waiting;
-  logic                  fetch_descriptor;
-  logic                  fetch_chips;
+  logic                         rst_n_before;
+  logic                         fe_rst_n_before;
+  logic                         fe_rst_n_seen;
+  logic        [           2:0] reads_open;
+  logic                         read_open;
+  logic                         read_descriptor;
+  logic                         reads_descriptor;
+  logic        [AXI_ADDR_W-1:0] ring_offset;
+  logic                         write_open;
+  logic                         record_writing;
+  logic                         in_flight;
+  xform_kind_e                  flight_kind;
+  logic                         search_started;
+  logic                         job_result;
+  logic                         job_waiting;
+  logic                         fetch_descriptor;
+  logic                         fetch_chips;
 
   // Follow the reset inputs themselves, so these registers are never reset
   always_ff @(posedge clk) begin
@@ -127,9 +131,9 @@ module aq_top_chk
     end
   end
 
-  assign read_open        = m_axi_arvalid || reads_open != '0;
-  assign record_writing   = m_axi_awvalid || m_axi_wvalid || write_open;
-  assign job_waiting      = job_busy && pin_valid && !search_started;
+  assign read_open = m_axi_arvalid || reads_open != '0;
+  assign record_writing = m_axi_awvalid || m_axi_wvalid || write_open;
+  assign job_waiting = job_busy && pin_valid && !search_started;
   assign fetch_descriptor = (m_axi_arvalid && read_descriptor) ||
       (reads_open != '0 && reads_descriptor);
   assign fetch_chips      = (m_axi_arvalid && !read_descriptor) ||
@@ -175,6 +179,37 @@ module aq_top_chk
 
   cp_axil_r_backpressure :
   cover property (@(posedge clk) disable iff (!rst_n) s_axil_rvalid && !s_axil_rready);
+
+  // ---------------------------------------------------------------------------
+  // Error responses
+  // ---------------------------------------------------------------------------
+  logic read_beat;
+  logic write_response;
+
+  assign read_beat      = m_axi_rvalid && m_axi_rready;
+  assign write_response = m_axi_bvalid && m_axi_bready;
+
+  cp_host_descriptor_read_slverr :
+  cover property (@(posedge clk) disable iff (!rst_n)
+    read_beat && reads_descriptor && m_axi_rresp == RESP_SLVERR);
+
+  cp_host_descriptor_read_decerr :
+  cover property (@(posedge clk) disable iff (!rst_n)
+    read_beat && reads_descriptor && m_axi_rresp == RESP_DECERR);
+
+  cp_host_chip_read_slverr :
+  cover property (@(posedge clk) disable iff (!rst_n)
+    read_beat && !reads_descriptor && m_axi_rresp == RESP_SLVERR);
+
+  cp_host_chip_read_decerr :
+  cover property (@(posedge clk) disable iff (!rst_n)
+    read_beat && !reads_descriptor && m_axi_rresp == RESP_DECERR);
+
+  cp_host_record_write_slverr :
+  cover property (@(posedge clk) disable iff (!rst_n) write_response && m_axi_bresp == RESP_SLVERR);
+
+  cp_host_record_write_decerr :
+  cover property (@(posedge clk) disable iff (!rst_n) write_response && m_axi_bresp == RESP_DECERR);
 
   // ---------------------------------------------------------------------------
   // Resets
@@ -248,32 +283,34 @@ module aq_top_chk
 endmodule
 
 bind aq_top aq_top_chk u_top_chk (
-    .clk             (clk),
-    .rst_n           (rst_n),
-    .fe_clk          (fe_clk),
-    .fe_rst_n        (fe_rst_n),
-    .fe_valid        (fe_valid),
-    .s_axil_awvalid  (s_axil_awvalid),
-    .s_axil_awready  (s_axil_awready),
-    .s_axil_wvalid   (s_axil_wvalid),
-    .s_axil_wready   (s_axil_wready),
-    .s_axil_bvalid   (s_axil_bvalid),
-    .s_axil_bready   (s_axil_bready),
-    .s_axil_arvalid  (s_axil_arvalid),
-    .s_axil_arready  (s_axil_arready),
-    .s_axil_rvalid   (s_axil_rvalid),
-    .s_axil_rready   (s_axil_rready),
-    .m_axi_awvalid   (m_axi_awvalid),
-    .m_axi_awready   (m_axi_awready),
-    .m_axi_wvalid    (m_axi_wvalid),
-    .m_axi_wready    (m_axi_wready),
-    .m_axi_bvalid    (m_axi_bvalid),
-    .m_axi_bready    (m_axi_bready),
-    .m_axi_arvalid   (m_axi_arvalid),
-    .m_axi_arready   (m_axi_arready),
-    .m_axi_rvalid    (m_axi_rvalid),
-    .m_axi_rready    (m_axi_rready),
-    .m_axi_rlast     (m_axi_rlast),
+    .clk              (clk),
+    .rst_n            (rst_n),
+    .fe_clk           (fe_clk),
+    .fe_rst_n         (fe_rst_n),
+    .fe_valid         (fe_valid),
+    .s_axil_awvalid   (s_axil_awvalid),
+    .s_axil_awready   (s_axil_awready),
+    .s_axil_wvalid    (s_axil_wvalid),
+    .s_axil_wready    (s_axil_wready),
+    .s_axil_bvalid    (s_axil_bvalid),
+    .s_axil_bready    (s_axil_bready),
+    .s_axil_arvalid   (s_axil_arvalid),
+    .s_axil_arready   (s_axil_arready),
+    .s_axil_rvalid    (s_axil_rvalid),
+    .s_axil_rready    (s_axil_rready),
+    .m_axi_awvalid    (m_axi_awvalid),
+    .m_axi_awready    (m_axi_awready),
+    .m_axi_wvalid     (m_axi_wvalid),
+    .m_axi_wready     (m_axi_wready),
+    .m_axi_bvalid     (m_axi_bvalid),
+    .m_axi_bready     (m_axi_bready),
+    .m_axi_bresp      (m_axi_bresp),
+    .m_axi_arvalid    (m_axi_arvalid),
+    .m_axi_arready    (m_axi_arready),
+    .m_axi_rvalid     (m_axi_rvalid),
+    .m_axi_rready     (m_axi_rready),
+    .m_axi_rlast      (m_axi_rlast),
+    .m_axi_rresp      (m_axi_rresp),
     .abort_request    (record.abort_request),
     .abort_dropped    (record.abort_dropped),
     .xf_start         (xform_ctl.start),

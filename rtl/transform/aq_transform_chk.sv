@@ -257,6 +257,81 @@ module aq_transform_chk
   ready_at_done :
   assert property (done |-> ready);
 
+  // ---------------------------------------------------------------------------
+  // Cover points
+  // ---------------------------------------------------------------------------
+  // The shift of a pass is valid in the clock after its load
+  logic pass_begun;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      pass_begun <= 1'b0;
+    end else begin
+      pass_begun <= load;
+    end
+  end
+
+  cp_xf_r5_first_shift_positive :
+  cover property (pass_begun && kind == PASS_R5_FIRST && pass_shift > 0);
+
+  cp_xf_r5_first_shift_zero :
+  cover property (pass_begun && kind == PASS_R5_FIRST && pass_shift == 0);
+
+  cp_xf_r5_first_shift_negative :
+  cover property (pass_begun && kind == PASS_R5_FIRST && pass_shift < 0);
+
+  cp_xf_r5_last_shift_positive :
+  cover property (pass_begun && kind == PASS_R5_LAST && pass_shift > 0);
+
+  cp_xf_r5_last_shift_zero :
+  cover property (pass_begun && kind == PASS_R5_LAST && pass_shift == 0);
+
+  cp_xf_r5_last_shift_negative :
+  cover property (pass_begun && kind == PASS_R5_LAST && pass_shift < 0);
+
+  if (R5_DIGITS >= 3) begin : gen_cover_r5_mid
+    cp_xf_r5_mid_shift_positive :
+    cover property (pass_begun && kind == PASS_R5_MID && pass_shift > 0);
+
+    cp_xf_r5_mid_shift_zero :
+    cover property (pass_begun && kind == PASS_R5_MID && pass_shift == 0);
+
+    cp_xf_r5_mid_shift_negative :
+    cover property (pass_begun && kind == PASS_R5_MID && pass_shift < 0);
+  end
+
+  if (N1 == 8) begin : gen_cover_p8
+    cp_xf_p8_shift_positive :
+    cover property (pass_begun && kind == PASS_P8 && pass_shift > 0);
+
+    cp_xf_p8_shift_zero :
+    cover property (pass_begun && kind == PASS_P8 && pass_shift == 0);
+
+    cp_xf_p8_shift_negative :
+    cover property (pass_begun && kind == PASS_P8 && pass_shift < 0);
+  end else begin : gen_cover_p16_p2
+    cp_xf_p16_shift_positive :
+    cover property (pass_begun && kind == PASS_P16 && pass_shift > 0);
+
+    cp_xf_p16_shift_zero :
+    cover property (pass_begun && kind == PASS_P16 && pass_shift == 0);
+
+    cp_xf_p16_shift_negative :
+    cover property (pass_begun && kind == PASS_P16 && pass_shift < 0);
+
+    cp_xf_p2_shift_positive :
+    cover property (pass_begun && kind == PASS_P2 && pass_shift > 0);
+
+    cp_xf_p2_shift_zero :
+    cover property (pass_begun && kind == PASS_P2 && pass_shift == 0);
+
+    cp_xf_p2_shift_negative :
+    cover property (pass_begun && kind == PASS_P2 && pass_shift < 0);
+  end
+
+  cp_xf_pass_saturated :
+  cover property (sat);
+
 endmodule
 
 bind aq_transform aq_transform_chk #(
