@@ -319,8 +319,11 @@ def report(root, results, errors):
             dropped.append((fields, count))
             continue
         units.setdefault(Path(fields["f"]).parts[1], []).append((fields, count))
+    # Entries on files outside the design list name cover points in checkers,
+    # which this line and branch report does not read
     for entry in entries:
-        if entry.hits == 0:
+        in_scope = any(fnmatch.fnmatch(name, entry.pattern) for name in scope)
+        if entry.hits == 0 and in_scope:
             errors.append("exclusions.txt:%d excludes nothing (%s)" % (entry.number,
                                                                        entry.pattern))
 
