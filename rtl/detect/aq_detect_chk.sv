@@ -256,7 +256,20 @@ module aq_detect_chk
   // ---------------------------------------------------------------------------
   // Cover points
   // ---------------------------------------------------------------------------
-  int second_distance;
+  int   second_distance;
+  logic result_before;
+  logic result_new;
+
+  // The result is held until the next job starts, so count it once
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      result_before <= 1'b0;
+    end else begin
+      result_before <= result_valid;
+    end
+  end
+
+  assign result_new = result_valid && !result_before;
 
   // Circular distance of the second peak from the peak
   always_comb begin
@@ -267,32 +280,31 @@ module aq_detect_chk
 
   cp_detect_peak_index_first :
   cover property (@(posedge clk) disable iff (!rst_n)
-    result_valid && !zero_power && peak_index == '0);
+    result_new && !zero_power && peak_index == '0);
 
   cp_detect_peak_index_last :
   cover property (@(posedge clk) disable iff (!rst_n)
-    result_valid && !zero_power && int'(peak_index) == POINTS - 1);
+    result_new && !zero_power && int'(peak_index) == POINTS - 1);
 
   cp_detect_peak_cell_first :
-  cover property (@(posedge clk) disable iff (!rst_n)
-    result_valid && !zero_power && peak_cell == '0);
+  cover property (@(posedge clk) disable iff (!rst_n) result_new && !zero_power && peak_cell == '0);
 
   cp_detect_peak_cell_last :
   cover property (@(posedge clk) disable iff (!rst_n)
-    result_valid && !zero_power && int'(peak_cell) == CELLS - 1);
+    result_new && !zero_power && int'(peak_cell) == CELLS - 1);
 
   cp_detect_second_peak_outside_exclusion :
   cover property (@(posedge clk) disable iff (!rst_n)
-    result_valid && second_mant != '0 && second_distance == EXCLUSION + 1);
+    result_new && second_mant != '0 && second_distance == EXCLUSION + 1);
 
   cp_detect_detection_set :
-  cover property (@(posedge clk) disable iff (!rst_n) result_valid && detected);
+  cover property (@(posedge clk) disable iff (!rst_n) result_new && detected);
 
   cp_detect_detection_clear :
-  cover property (@(posedge clk) disable iff (!rst_n) result_valid && !detected);
+  cover property (@(posedge clk) disable iff (!rst_n) result_new && !detected);
 
   cp_detect_zero_floor :
-  cover property (@(posedge clk) disable iff (!rst_n) result_valid && floor_mant == '0);
+  cover property (@(posedge clk) disable iff (!rst_n) result_new && floor_mant == '0);
 
 endmodule
 

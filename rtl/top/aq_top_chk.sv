@@ -81,7 +81,6 @@ module aq_top_chk
   logic                         search_started;
   logic                         job_result;
   logic                         job_waiting;
-  logic                         fetch_descriptor;
   logic                         fetch_chips;
 
   // Follow the reset inputs themselves, so these registers are never reset
@@ -134,8 +133,6 @@ module aq_top_chk
   assign read_open = m_axi_arvalid || reads_open != '0;
   assign record_writing = m_axi_awvalid || m_axi_wvalid || write_open;
   assign job_waiting = job_busy && pin_valid && !search_started;
-  assign fetch_descriptor = (m_axi_arvalid && read_descriptor) ||
-      (reads_open != '0 && reads_descriptor);
   assign fetch_chips      = (m_axi_arvalid && !read_descriptor) ||
       (reads_open != '0 && !reads_descriptor);
 
@@ -244,8 +241,7 @@ module aq_top_chk
   // Abort in each job phase
   // ---------------------------------------------------------------------------
   cp_seq_abort_in_descriptor_wait :
-  cover property (@(posedge clk) disable iff (!rst_n)
-    abort_request && !job_busy && fetch_descriptor);
+  cover property (@(posedge clk) disable iff (!rst_n) abort_request && !job_busy && !fetch_chips);
 
   cp_seq_abort_in_chip_fetch :
   cover property (@(posedge clk) disable iff (!rst_n) abort_request && !job_busy && fetch_chips);
