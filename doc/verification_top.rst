@@ -353,15 +353,173 @@ clock. The tests ``overrun_restart``, ``unaligned_start``, ``fe_overflow`` and
 ``abort_waiting`` in ``dv/mutants/top_mutant_tests.py``, which runs them with
 its own command.
 
-7. Figures
+7. RTL cover points
+===================
+
+The RTL cover points are labeled concurrent ``cover property`` statements in
+the bound checkers, beside the assertions of the unit they observe, so they
+need no testbench code. Every label begins with ``cp_`` and names its event.
+Events seen only at the flat ports of ``aq_top`` (AXI handshakes and resets)
+and the abort phases, which span the host and the sequencer, are in
+``aq_top_chk``. The checkers form sequences with small helper registers of
+their own, because Verilator accepts the operators ``or``, ``within`` and
+``[->N]`` without checking them.
+
+A build with ``--coverage-user`` writes the count of every point into its
+coverage data file. The entry of a point has type ``user``, the label in its
+``o`` field, and as its line the line of the ``cover property`` keyword,
+which follows the line of the label. A point counts clocks, so an event that
+lasts several clocks adds several hits. Detect results and records are
+counted once each. The narrowband and wideband builds share one checker
+source, and a transform pass kind that exists in one build only is placed
+under a generate on ``N1``. Narrowband samples are never zero (section 10),
+so the ZERO_POWER and zero floor points apply to the wideband build.
+
+Three points cannot be reached from the ports and are listed in
+``dv/coverage/exclusions.txt`` with their reasons. Table 8 gives them.
+
+.. table:: Table 8. Excluded cover points
+
+   ==========================  ==================================================================
+   Point                       Reason
+   ==========================  ==================================================================
+   cp_axi_r_backpressure       RREADY is high in every fetch state that expects a beat
+   cp_axi_b_backpressure       BREADY is high from the clock after the AW and last W handshakes
+                               until the response, and a response may not come earlier
+   cp_store_component_clipped  The growth bounds keep every stored component below the clip
+   ==========================  ==================================================================
+
+The stall of the R and B channels by the memory is covered by
+``cp_axi_r_stall`` and ``cp_axi_b_stall`` instead. The points
+``cp_xf_pass_saturated`` and ``cp_record_flag_saturated`` are not excluded,
+although ``clip_reuse`` finds no input that makes a transform clip (it is a
+known failure), because the flag also reports saturation in detect, for which
+no bound is given here.
+
+Table 9 lists every point with the builds in which it applies and the
+top-level tests that reach it. A point with no test is not reached by the
+present top-level tests. The hit counts are taken from ``make coverage``.
+
+.. table:: Table 9. Cover points
+
+   ============================================  ==================================================  ======  ====================================
+   Point                                         Event                                               Build   Tests
+   ============================================  ==================================================  ======  ====================================
+   cp_record_status_ok                           Record with status OK                               NB, WB  basic, corners, abort, 9 more
+   cp_record_status_desc_error                   Record with DESC_ERROR                              NB, WB  desc_error
+   cp_record_status_code_error                   Record with CODE_ERROR                              NB, WB  code_error
+   cp_record_status_bad_descriptor               Record with BAD_DESCRIPTOR                          NB, WB  bad_descriptor
+   cp_record_status_data_unavailable             Record with DATA_UNAVAILABLE                        NB, WB  data_unavailable
+   cp_record_status_aborted                      Record with ABORTED                                 NB, WB  abort
+   cp_record_flag_detect                         Record with DETECT                                  NB, WB  basic, corners, back_to_back, 7 more
+   cp_record_flag_saturated                      Record with SATURATED                               NB, WB  None
+   cp_record_flag_zero_power                     Record with ZERO_POWER                              WB      None
+   cp_seq_abort_in_descriptor_wait               Abort while no job runs and no chip read is open    NB, WB  None
+   cp_seq_abort_in_chip_fetch                    Abort while no job runs and a chip read is open     NB, WB  None
+   cp_seq_abort_in_block_wait                    Abort while a pinned job waits to start its search  NB, WB  None
+   cp_seq_abort_in_code_transform                Abort during a code transform                       NB, WB  None
+   cp_seq_abort_in_refill                        Abort during a data transform                       NB, WB  None
+   cp_seq_abort_in_correlation                   Abort during a correlation transform                NB, WB  abort
+   cp_seq_abort_in_result                        Abort between the last transform and the record     NB, WB  None
+   cp_seq_abort_in_record_write                  Abort during the AXI write of a record              NB, WB  abort
+   cp_seq_abort_with_job_queued                  Abort with a job in the descriptor queue            NB, WB  abort
+   cp_seq_abort_dropped                          ABORT_DROPPED event                                 NB, WB  abort, registers
+   cp_host_queue_full_with_job_running           Descriptor queue holds two jobs while a job runs    NB, WB  corners, back_to_back, desc_error, 4
+                                                                                                             more
+   cp_host_result_ring_full                      Record waits for result ring space                  NB, WB  ring_full
+   cp_host_record_error_then_resume              RESUME while halted after a record write error      NB, WB  record_error
+   cp_host_descriptor_read_slverr                SLVERR beat on a descriptor read                    NB, WB  desc_error
+   cp_host_descriptor_read_decerr                DECERR beat on a descriptor read                    NB, WB  desc_error
+   cp_host_chip_read_slverr                      SLVERR beat on a chip read                          NB, WB  code_error
+   cp_host_chip_read_decerr                      DECERR beat on a chip read                          NB, WB  None
+   cp_host_record_write_slverr                   SLVERR response to a record write                   NB, WB  record_error
+   cp_host_record_write_decerr                   DECERR response to a record write                   NB, WB  None
+   cp_axi_ar_backpressure                        ARVALID held with ARREADY low                       NB, WB  back_to_back
+   cp_axi_aw_backpressure                        AWVALID held with AWREADY low                       NB, WB  back_to_back
+   cp_axi_w_backpressure                         WVALID held with WREADY low                         NB, WB  back_to_back
+   cp_axi_r_backpressure                         RVALID held with RREADY low                         NB, WB  None
+   cp_axi_b_backpressure                         BVALID held with BREADY low                         NB, WB  None
+   cp_axi_r_stall                                RREADY high with no beat from the memory            NB, WB  basic, back_to_back, corners, 9 more
+   cp_axi_b_stall                                BREADY high with no response from the memory        NB, WB  basic, abort, back_to_back, 9 more
+   cp_axil_aw_backpressure                       Register AWVALID with AWREADY low                   NB, WB  basic, registers, abort, 10 more
+   cp_axil_w_backpressure                        Register WVALID with WREADY low                     NB, WB  basic, registers, bad_descriptor, 10
+                                                                                                             more
+   cp_axil_b_backpressure                        Register BVALID with BREADY low                     NB, WB  basic, registers, abort, 10 more
+   cp_axil_ar_backpressure                       Register ARVALID with ARREADY low                   NB, WB  registers
+   cp_axil_r_backpressure                        Register RVALID with RREADY low                     NB, WB  basic, registers, abort, 10 more
+   cp_axil_request_first_cycle_after_reset       Register request in the first clock after rst_n     NB, WB  None
+   cp_fe_sample_first_cycle_after_fe_reset       fe_valid in the first fe_clk after fe_rst_n         NB, WB  None
+   cp_reset_in_read_burst                        rst_n alone with a read burst open                  NB, WB  None
+   cp_reset_in_write_burst                       rst_n alone with a write burst open                 NB, WB  None
+   cp_fe_reset_in_stop_with_job                  fe_rst_n alone, capture stopped, job running        NB, WB  None
+   cp_fe_reset_in_continuous_with_job            fe_rst_n alone, continuous capture, job running     NB, WB  None
+   cp_fe_reset_in_one_shot_with_job              fe_rst_n alone, one-shot capture, job running       NB, WB  None
+   cp_capture_mode_stop                          Capture stops                                       NB, WB  basic, data_unavailable, abort, 9
+                                                                                                             more
+   cp_capture_mode_continuous                    Continuous capture                                  NB, WB  data_unavailable
+   cp_capture_mode_one_shot                      One-shot capture                                    NB, WB  basic, data_unavailable, abort, 9
+                                                                                                             more
+   cp_capture_stop_to_continuous                 Stop to continuous                                  NB, WB  data_unavailable
+   cp_capture_stop_to_one_shot                   Stop to one-shot                                    NB, WB  basic, data_unavailable, abort, 9
+                                                                                                             more
+   cp_capture_continuous_to_stop                 Continuous to stop                                  NB, WB  data_unavailable
+   cp_capture_continuous_to_one_shot             Continuous to one-shot                              NB, WB  None
+   cp_capture_one_shot_to_stop                   One-shot to stop, by STOP or at its end             NB, WB  basic, data_unavailable, abort, 9
+                                                                                                             more
+   cp_capture_one_shot_to_continuous             One-shot to continuous                              NB, WB  None
+   cp_capture_pin_abandons_block                 Pin stops the writer inside a block                 NB, WB  None
+   cp_capture_overrun                            OVERRUN event                                       NB, WB  None
+   cp_capture_gap                                CAPTURE_GAP event                                   NB, WB  None
+   cp_seq_gap_then_tag_invalidation              Tag flush after a gap with a valid tag              NB, WB  data_unavailable
+   cp_seq_job_on_oldest_epoch                    Search starts at OLDEST_EPOCH                       NB, WB  basic, corners, record_error, 8 more
+   cp_seq_refill_group_of_slots                  Group of S blocks, offsets not kept together        NB, WB  None
+   cp_seq_refill_group_of_half_slots             Group of S/2 blocks with both offsets kept          NB, WB  None
+   cp_seq_tag_hit                                Slot tag hit                                        NB, WB  basic, corners, back_to_back, 9 more
+   cp_seq_tag_miss                               Slot tag miss                                       NB, WB  basic, abort, corners, 9 more
+   cp_seq_spectrum_reused_after_block_left_ring  Search starts on a block older than OLDEST_EPOCH    NB, WB  None
+   cp_xf_r5_first_shift_positive                 First radix-5 pass, shift above 0                   NB, WB  basic, corners, abort, 9 more
+   cp_xf_r5_first_shift_zero                     First radix-5 pass, shift 0                         NB, WB  basic, abort, corners, 9 more
+   cp_xf_r5_first_shift_negative                 First radix-5 pass, shift below 0                   NB, WB  None
+   cp_xf_r5_mid_shift_positive                   Middle radix-5 pass, shift above 0                  NB, WB  basic, disparate, corners, 9 more
+   cp_xf_r5_mid_shift_zero                       Middle radix-5 pass, shift 0                        NB, WB  basic, corners, back_to_back, 8 more
+   cp_xf_r5_mid_shift_negative                   Middle radix-5 pass, shift below 0                  NB, WB  basic, corners, abort, 9 more
+   cp_xf_r5_last_shift_positive                  Last radix-5 pass, shift above 0                    NB, WB  basic, corners, abort, 9 more
+   cp_xf_r5_last_shift_zero                      Last radix-5 pass, shift 0                          NB, WB  clip_reuse, corners
+   cp_xf_r5_last_shift_negative                  Last radix-5 pass, shift below 0                    NB, WB  None
+   cp_xf_p8_shift_positive                       8-point pass, shift above 0                         NB      basic, corners, abort, 9 more
+   cp_xf_p8_shift_zero                           8-point pass, shift 0                               NB      None
+   cp_xf_p8_shift_negative                       8-point pass, shift below 0                         NB      None
+   cp_xf_p16_shift_positive                      16-point pass, shift above 0                        WB      None
+   cp_xf_p16_shift_zero                          16-point pass, shift 0                              WB      None
+   cp_xf_p16_shift_negative                      16-point pass, shift below 0                        WB      None
+   cp_xf_p2_shift_positive                       Radix-2 pass, shift above 0                         WB      None
+   cp_xf_p2_shift_zero                           Radix-2 pass, shift 0                               WB      None
+   cp_xf_p2_shift_negative                       Radix-2 pass, shift below 0                         WB      None
+   cp_xf_pass_saturated                          A pass clips                                        NB, WB  None
+   cp_store_component_clipped                    Stored component clips                              NB, WB  None
+   cp_detect_peak_index_first                    Peak at sample index 0                              NB, WB  corners
+   cp_detect_peak_index_last                     Peak at sample index N - 1                          NB, WB  corners
+   cp_detect_peak_cell_first                     Peak in cell 0                                      NB, WB  ring_full, corners
+   cp_detect_peak_cell_last                      Peak in cell 41                                     NB, WB  corners
+   cp_detect_peak_tie_broken_by_index            Equal largest values in one cell                    NB, WB  clip_reuse
+   cp_detect_peak_tie_broken_by_cell             Cell peak equal to the job best of another cell     NB, WB  None
+   cp_detect_second_peak_outside_exclusion       Second peak at distance E + 1                       NB, WB  clip_reuse
+   cp_detect_detection_set                       Result with detection                               NB, WB  basic, record_error,
+                                                                                                             data_unavailable, 7 more
+   cp_detect_detection_clear                     Result without detection                            NB, WB  ring_full, back_to_back, clip_reuse,
+                                                                                                             3 more
+   cp_detect_zero_floor                          Result with a zero floor                            WB      None
+   ============================================  ==================================================  ======  ====================================
+
+8. Figures
 ==========
 
-The tests print each figure on a line starting with ``FIGURE:``. Table 8 gives
+The tests print each figure on a line starting with ``FIGURE:``. Table 10 gives
 where each is measured. The default set is measured by ``make test`` through
 ``dv/top/run_top_tests.py``, and the long tests by the same script with the
 argument ``long``.
 
-.. table:: Table 8. Figures
+.. table:: Table 10. Figures
 
    ==================================  ==================  ===============================================
    Figure                              Test                Target
@@ -387,13 +545,13 @@ A search is timed from the DESC_PROD write to the write response of its
 record, with all of its blocks captured beforehand and none of its spectra
 stored, and divided by T.
 
-8. Running the tests
+9. Running the tests
 ====================
 
 The tests build the testbench once per build under ``build/top_verify`` with
-Verilator. Table 9 gives the commands.
+Verilator. Table 11 gives the commands.
 
-.. table:: Table 9. Commands
+.. table:: Table 11. Commands
 
    ===================================================  ==============================================
    Command                                              Runs
@@ -408,8 +566,8 @@ Verilator. Table 9 gives the commands.
 A test listed in ``dv/top/known_issues.txt``, one name and reason per line,
 still runs and is reported as KNOWN instead of failing the run.
 
-9. Questions on the specification
-=================================
+10. Questions on the specification
+==================================
 
 The tests take the following readings where the interface specification
 leaves a choice. They are avoided by the stimulus where possible.
