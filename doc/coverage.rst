@@ -65,7 +65,11 @@ Exclusions are listed in ``dv/coverage/exclusions.txt``, one a line, with the
 file, the lines (a number, a range or a regular expression on the source
 line) and the reason. A suffix such as ``@else`` or ``@cond_then`` on the
 lines keeps only the points of that kind, so that the other arm of the same
-line stays in the figures. Table 2 groups them.
+line stays in the figures. An entry on a checker file names an RTL cover
+point by the line of its ``cover property`` statement. Checkers are not in
+the design list, so the line and branch figures do not apply these entries
+and do not require them to exclude anything. Table 2 groups the line and
+branch exclusions.
 
 .. table:: Table 2. Exclusions
 

@@ -390,11 +390,12 @@ Three points cannot be reached from the ports and are listed in
    ==========================  ==================================================================
 
 The stall of the R and B channels by the memory is covered by
-``cp_axi_r_stall`` and ``cp_axi_b_stall`` instead. The points
-``cp_xf_pass_saturated`` and ``cp_record_flag_saturated`` are not excluded,
-although ``clip_reuse`` finds no input that makes a transform clip (it is a
-known failure), because the flag also reports saturation in detect, for which
-no bound is given here.
+``cp_axi_r_stall`` and ``cp_axi_b_stall`` instead. No transform clips on
+inputs from the ports (see the coverage specification), so
+``cp_xf_pass_saturated`` is reached only by the clip cases of the transform
+testbench (``transform_corners``), which ``make coverage`` also runs. The
+SATURATED flag of a record can still be set by the detector, so
+``cp_record_flag_saturated`` is not excluded.
 
 Table 9 lists every point with the builds in which it applies and the
 top-level tests that reach it. A point with no test is not reached by the
