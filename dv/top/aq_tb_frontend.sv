@@ -151,10 +151,11 @@ module aq_tb_frontend
               @(negedge fe_clk);
             end
             fe_rst_n = 1'b1;
-            fe_valid = 1'b0;
+            fe_valid = action.release_junk;
             note($sformatf("FERST %0d 1", cycle));
 
-            // The edge that samples fe_rst_n high carries no sample, as after an AXI reset
+            // The edge that samples fe_rst_n high carries no sample, as after an AXI
+            // reset, unless the test offers junk there to try the first-cycle request
             @(negedge fe_clk);
           end
 

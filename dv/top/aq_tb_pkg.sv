@@ -75,6 +75,7 @@ package aq_tb_pkg;
     longint      count;
     int unsigned gap;
     bit          junk;
+    bit          release_junk;
   } fe_action_t;
 
   fe_action_t fe_actions[$];

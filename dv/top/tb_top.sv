@@ -545,7 +545,9 @@ module tb_top
     logic [63:0] e;
     logic [63:0] f;
     int unsigned xf_mark;
-    xf_mark  = 0;
+    int unsigned xf_done_mark;
+    xf_mark = 0;
+    xf_done_mark = 0;
     stop_run = 1'b0;
 
     while (!stop_run) begin
@@ -744,6 +746,7 @@ module tb_top
           action.count = longint'(argument(op));
           action.gap   = 32'(argument(op));
           action.junk  = 1'b0;
+          action.release_junk = 1'b0;
           fe_actions.push_back(action);
           fe_busy = 1'b1;
         end
@@ -753,7 +756,9 @@ module tb_top
           action.file  = 0;
           action.first = -1;
           action.count = longint'(argument(op));
-          action.junk  = argument(op) != 0;
+          b = argument(op);
+          action.junk  = b != 0;
+          action.release_junk = b == 2;
           action.gap   = 0;
           fe_actions.push_back(action);
           fe_busy = 1'b1;
@@ -764,7 +769,9 @@ module tb_top
           fe_action_t action;
           action.kind  = FE_RESET;
           action.count = longint'(argument(op));
-          action.junk  = argument(op) != 0;
+          b = argument(op);
+          action.junk  = b != 0;
+          action.release_junk = b == 2;
           action.file  = int'(argument(op));
           action.first = longint'(argument(op));
           action.gap   = 0;
@@ -822,7 +829,10 @@ module tb_top
         end
 
         // Transform progress
-        "XFMARK": xf_mark = xform_starts;
+        "XFMARK": begin
+          xf_mark = xform_starts;
+          xf_done_mark = xform_dones;
+        end
         "WAITXF": begin
           longint unsigned deadline;
           a = argument(op);
@@ -832,6 +842,22 @@ module tb_top
             @(posedge clk);
             if (cycle > deadline) begin
               fail($sformatf("transform %0d did not start", xf_mark + a[31:0]));
+              stop_run = 1'b1;
+              break;
+            end
+          end
+          $fwrite(log_fd, "XF %0d %0d\n", cycle, xform_starts);
+        end
+
+        "WAITXFDONE": begin
+          longint unsigned deadline;
+          a = argument(op);
+          b = argument(op);
+          deadline = cycle + b;
+          while (xform_dones < xf_done_mark + a[31:0]) begin
+            @(posedge clk);
+            if (cycle > deadline) begin
+              fail($sformatf("transform %0d did not finish", xf_done_mark + a[31:0]));
               stop_run = 1'b1;
               break;
             end
