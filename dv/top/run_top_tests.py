@@ -2131,6 +2131,11 @@ import top_capture_tests  # noqa: E402
 
 TESTS += top_capture_tests.tests(sys.modules[__name__])
 
+# Tests written for the test plan's cover points, also on the helpers above
+import top_cover_tests  # noqa: E402
+
+TESTS += top_cover_tests.tests(sys.modules[__name__])
+
 
 class Context:
     def __init__(self, args):
