@@ -24,7 +24,8 @@ the parts of the testbench.
                            channel, read and write latency, SLVERR and DECERR injection on
                            address ranges, and the manager's protocol checks
    aq_tb_frontend          Plays sample files on ``fe_clk``, with optional gaps in
-                           ``fe_valid``, and applies ``fe_rst_n`` with samples still offered
+                           ``fe_valid``, and applies ``fe_rst_n`` with samples still offered,
+                           optionally also at the edge that samples ``fe_rst_n`` high
    aq_tb_xf_monitor        Bound into every ``aq_transform``. Records the input beats,
                            ``in_exp``, output beats, ``out_exp`` and ``done_sat`` of each
                            transform and checks the transform protocol
@@ -337,6 +338,31 @@ reach fails that test.
                                                          is not resident
    Zero power                zero_power          WB      ZERO_POWER in the record, IRQ_STATUS and irq    All-zero wideband block
    Abort while waiting       abort_waiting       NB      ABORTED record and ABORT_SEQ                    Job waiting for its block
+   Abort states              abort_states        NB      Idle abort dropped, aborts swept over the       Aborts inside the first descriptor read,
+                                                         descriptor and chip fetches give an ABORTED     the first chip read, a code, a data and a
+                                                         record or ABORT_DROPPED and an OK record, code  correlation transform, between the last
+                                                         data and correlation aborts taken with the      done and the record write, and inside the
+                                                         searched job's ABORT_SEQ, later ones dropped    record write
+   Descriptor queue full     abort_states        NB      DESC_CONS at most two ahead of the searched     Four jobs queued behind an idle engine
+                                                         job, the fourth descriptor read only after
+                                                         its abort, queued jobs untouched
+   Transfer errors           axi_errors,         NB, WB  DESC_ERROR for DECERR on every beat,            Chip burst past a 4 KB boundary, beat in
+                             wb_axi_errors               CODE_ERROR for DECERR and SLVERR, HALTED on a   the last chip burst, two halts in one run
+                                                         DECERR and a SLVERR record write, the same
+                                                         record rewritten after RESUME
+   Record corners            peak_corners,       NB, WB  Record against the model, and the model grid    Peak at index 0 in cell 41, second peak
+                             wb_peak_corners             checked for the property aimed at               at distance E + 1 below an excluded
+                                                                                                         point, tie of cells 5 and 36, tie of
+                                                                                                         indexes 800 and 3,300 (NB)
+   Capture mode changes      capture_changes     NB      Stop of a one-shot, continuous, one-shot and    One-shot stopped, one-shot started while
+                                                         continuous started while capture runs, window   continuous runs and the reverse
+                                                         registers, CAPTURE_DONE, jobs on the newest
+                                                         and on dropped blocks
+   Front-end reset by mode   fe_reset_modes      NB      Running job OK across a reset in one-shot and   Sample offered at the edge that samples
+                                                         in stopped capture, CAPTURE_GAP only while      ``fe_rst_n`` high, first sample at the
+                                                         capture runs, window kept while stopped         eighth edge, job on the restarted block
+   Stored spectra reuse      stored_after_wrap   NB      Job on a block that left the ring, OK from      Epoch 0 older than OLDEST_EPOCH, another
+                                                         its stored spectra with no data transform       centre DATA_UNAVAILABLE
    Every transform           every test          NB, WB  SQNR of 50 dB against ``numpy.fft.fft``, span   Code, data and correlation kinds
                                                          within the transform speed, transform
                                                          protocol, code and data inputs within 40 dB of
@@ -352,16 +378,82 @@ clock. The tests ``overrun_restart``, ``unaligned_start``, ``fe_overflow`` and
 ``past_epoch`` are in ``dv/top/top_capture_tests.py``, and ``zero_power`` and
 ``abort_waiting`` in ``dv/mutants/top_mutant_tests.py``, which runs them with
 its own command.
+The tests ``abort_states``, ``axi_errors``, ``wb_axi_errors``,
+``peak_corners``, ``wb_peak_corners``, ``capture_changes``, ``fe_reset_modes``
+and ``stored_after_wrap`` are in ``dv/top/top_cover_tests.py``.
+
+6.1 Scenarios of the cover points
+---------------------------------
+
+Table 8 gives the test that creates each scenario of the cover points. A
+scenario timed from the ports by a sweep is checked after the run against
+the logged reads, writes and transforms, and the test fails if no abort of
+the sweep fell in the state aimed at.
+
+.. table:: Table 8. Scenarios and tests
+
+   ==========================================  ===========================================================
+   Scenario                                    Tests
+   ==========================================  ===========================================================
+   Status OK, DESC_ERROR, CODE_ERROR           basic, desc_error, code_error, axi_errors, wb_axi_errors
+   Status BAD_DESCRIPTOR                       bad_descriptor, wb_limits, abort_states, axi_errors
+   Status DATA_UNAVAILABLE                     data_unavailable, capture_changes, stored_after_wrap
+   Status ABORTED                              abort, abort_states, abort_waiting
+   Flag DETECT set and clear                   basic, back_to_back, zero_constant
+   Flag SATURATED                              None, see ``clip_reuse`` in section 9
+   Flag ZERO_POWER, zero floor                 zero_power, wb_zero_constant (wideband only, because
+                                               narrowband samples are never zero)
+   Abort with no job                           abort, abort_states
+   Abort in the descriptor and chip fetch      abort_states
+   Abort in the code and data transforms       abort_states
+   Abort in a correlation transform            abort, abort_states
+   Abort after the last correlation, in the    abort, abort_states
+   result and in the record write
+   Abort while the job waits for a block       abort_waiting
+   Abort with jobs queued                      abort, abort_states
+   ABORT_DROPPED                               abort, abort_states
+   Descriptor queue full while a job runs      abort_states, back_to_back
+   Result ring full                            ring_full
+   Record write error, then RESUME             record_error, axi_errors, wb_axi_errors
+   SLVERR and DECERR, descriptor read          desc_error, axi_errors, wb_axi_errors
+   SLVERR and DECERR, chip read                code_error, axi_errors, wb_axi_errors
+   SLVERR and DECERR, record write             record_error, axi_errors, wb_axi_errors
+   Backpressure on AR, R, AW, W and B          back_to_back, reset_engine
+   Backpressure on AXI4-Lite B and R           Every test (random ready delays of the register driver)
+   Request in the first clock after rst_n      reset_engine
+   Sample at the first edge after fe_rst_n     fe_reset_modes
+   fe_rst_n with a job running                 reset_frontend (continuous), fe_reset_modes (one-shot,
+                                               stopped)
+   rst_n in a read and in a write burst        reset_engine
+   Capture modes and changes                   capture_modes, capture_changes, unaligned_start
+   Pin abandons a block in progress, overrun   residency, wb_residency, overrun_restart, wb_t15
+   Gap, then tag invalidation                  tag_gap, reset_frontend
+   Job on the oldest resident epoch            residency, wb_residency
+   Refill in groups of S and of S/2            speed (T = 16 and 17, T = 8), wb_schedule
+   Tag hit and tag miss                        speed, sweep, wb_schedule
+   Stored spectrum after its block left        stored_after_wrap
+   the ring
+   Peak at index 0 and N - 1                   peak_corners, wb_peak_corners, corners
+   Peak in cells 0 and 41                      corners, peak_corners, wb_peak_corners
+   Ties broken by cell and by index            peak_corners
+   Second peak just past the exclusion         peak_corners, wb_peak_corners
+   ==========================================  ===========================================================
+
+The AXI4-Lite AW, W and AR channels are held by the engine's own ready
+signals, which the testbench does not control.
+The engine computes the tied values with its own rounding, so the record of
+a tie is held to the tolerance of Table 4 around the model's peak and not to
+the lower cell or index.
 
 7. Figures
 ==========
 
-The tests print each figure on a line starting with ``FIGURE:``. Table 8 gives
+The tests print each figure on a line starting with ``FIGURE:``. Table 9 gives
 where each is measured. The default set is measured by ``make test`` through
 ``dv/top/run_top_tests.py``, and the long tests by the same script with the
 argument ``long``.
 
-.. table:: Table 8. Figures
+.. table:: Table 9. Figures
 
    ==================================  ==================  ===============================================
    Figure                              Test                Target
@@ -391,9 +483,9 @@ stored, and divided by T.
 ====================
 
 The tests build the testbench once per build under ``build/top_verify`` with
-Verilator. Table 9 gives the commands.
+Verilator. Table 10 gives the commands.
 
-.. table:: Table 9. Commands
+.. table:: Table 10. Commands
 
    ===================================================  ==============================================
    Command                                              Runs
