@@ -338,13 +338,15 @@ reach fails that test.
                                                          is not resident
    Zero power                zero_power          WB      ZERO_POWER in the record, IRQ_STATUS and irq    All-zero wideband block
    Abort while waiting       abort_waiting       NB      ABORTED record and ABORT_SEQ                    Job waiting for its block
-   Abort states              abort_states        NB      Idle abort dropped, aborts swept over the       Aborts inside the first descriptor read,
-                                                         descriptor and chip fetches give an ABORTED     the first chip read, a code, a data and a
-                                                         record or ABORT_DROPPED and an OK record, code  correlation transform, between the last
-                                                         data and correlation aborts taken with the      done and the record write, and inside the
-                                                         searched job's ABORT_SEQ, later ones dropped    record write
-   Descriptor queue full     abort_states        NB      DESC_CONS at most two ahead of the searched     Four jobs queued behind an idle engine
-                                                         job, the fourth descriptor read only after
+   Abort states              abort_states,       NB, WB  Idle abort dropped, aborts swept over the       Aborts inside the first descriptor read,
+                             wb_abort_states             descriptor and chip fetches give an ABORTED     the first chip read and a correlation
+                                                         record or ABORT_DROPPED and an OK record, a     transform, and (NB) between the last done
+                                                         correlation abort taken with the searched       and the record write and inside the
+                                                         job's ABORT_SEQ, later ones dropped             record write
+   Early abort               abort_early         NB      ABORTED records with the searched job's         Aborts in a code and in a data transform
+                                                         ABORT_SEQ, a later job OK
+   Descriptor queue full     abort_states,       NB, WB  DESC_CONS at most two ahead of the searched     Four jobs queued behind an idle engine
+                             wb_abort_states             job, the fourth descriptor read only after
                                                          its abort, queued jobs untouched
    Transfer errors           axi_errors,         NB, WB  DESC_ERROR for DECERR on every beat,            Chip burst past a 4 KB boundary, beat in
                              wb_axi_errors               CODE_ERROR for DECERR and SLVERR, HALTED on a   the last chip burst, two halts in one run
@@ -378,9 +380,10 @@ clock. The tests ``overrun_restart``, ``unaligned_start``, ``fe_overflow`` and
 ``past_epoch`` are in ``dv/top/top_capture_tests.py``, and ``zero_power`` and
 ``abort_waiting`` in ``dv/mutants/top_mutant_tests.py``, which runs them with
 its own command.
-The tests ``abort_states``, ``axi_errors``, ``wb_axi_errors``,
-``peak_corners``, ``wb_peak_corners``, ``capture_changes``, ``fe_reset_modes``
-and ``stored_after_wrap`` are in ``dv/top/top_cover_tests.py``.
+The tests ``abort_states``, ``wb_abort_states``, ``abort_early``,
+``axi_errors``, ``wb_axi_errors``, ``peak_corners``, ``wb_peak_corners``,
+``capture_changes``, ``fe_reset_modes`` and ``stored_after_wrap`` are in
+``dv/top/top_cover_tests.py``.
 
 6.1 Scenarios of the cover points
 ---------------------------------
@@ -398,21 +401,21 @@ the sweep fell in the state aimed at.
    Status OK, DESC_ERROR, CODE_ERROR           basic, desc_error, code_error, axi_errors, wb_axi_errors
    Status BAD_DESCRIPTOR                       bad_descriptor, wb_limits, abort_states, axi_errors
    Status DATA_UNAVAILABLE                     data_unavailable, capture_changes, stored_after_wrap
-   Status ABORTED                              abort, abort_states, abort_waiting
+   Status ABORTED                              abort, abort_states, wb_abort_states, abort_waiting
    Flag DETECT set and clear                   basic, back_to_back, zero_constant
    Flag SATURATED                              None, see ``clip_reuse`` in section 9
    Flag ZERO_POWER, zero floor                 zero_power, wb_zero_constant (wideband only, because
                                                narrowband samples are never zero)
-   Abort with no job                           abort, abort_states
-   Abort in the descriptor and chip fetch      abort_states
-   Abort in the code and data transforms       abort_states
-   Abort in a correlation transform            abort, abort_states
+   Abort with no job                           abort, abort_states, wb_abort_states
+   Abort in the descriptor and chip fetch      abort_states, wb_abort_states
+   Abort in the code and data transforms       abort_early (failing, section 9)
+   Abort in a correlation transform            abort, abort_states, wb_abort_states
    Abort after the last correlation, in the    abort, abort_states
    result and in the record write
    Abort while the job waits for a block       abort_waiting
-   Abort with jobs queued                      abort, abort_states
-   ABORT_DROPPED                               abort, abort_states
-   Descriptor queue full while a job runs      abort_states, back_to_back
+   Abort with jobs queued                      abort, abort_states, wb_abort_states
+   ABORT_DROPPED                               abort, abort_states, wb_abort_states
+   Descriptor queue full while a job runs      abort_states, wb_abort_states, back_to_back
    Result ring full                            ring_full
    Record write error, then RESUME             record_error, axi_errors, wb_axi_errors
    SLVERR and DECERR, descriptor read          desc_error, axi_errors, wb_axi_errors
@@ -525,6 +528,11 @@ leaves a choice. They are avoided by the stimulus where possible.
   every pass is scaled by its growth bound. If no data transform clips in
   ``clip_reuse``, the test fails, because the reuse of a clipped spectrum is
   then not exercised.
+* The test ``abort_early`` fails. A job aborted in its code transform, or in
+  its first data transform, stops the simulation on the assertion
+  ``second_outside_exclusion`` of the detect checker, so its ABORTED record
+  is not checked. The specification requires detect to be finished for an
+  aborted job and gives no exemption for a job with no correlation.
 * Constant input gives a nonzero grid, so its record has no ZERO_POWER flag.
   Only all-zero wideband input gives ZERO_POWER, because narrowband samples
   are never zero.

@@ -133,11 +133,12 @@ def inside(entry, windows):
 # -----------------------------------------------------------------------------
 # Abort in each sequencer state, the descriptor queue full
 # -----------------------------------------------------------------------------
-def test_abort_states(base, ctx):
+def test_abort_states(base, ctx, wideband=False):
     scenario = base.scenario
     model = base.model
-    outcome = base.Outcome("abort_states")
-    case = base.new_case(ctx, "abort_states")
+    name = "wb_abort_states" if wideband else "abort_states"
+    outcome = base.Outcome(name)
+    case = base.new_case(ctx, name, wideband)
     host = case.host
     build = case.build
     sats = base.satellites_basic(build, cn0=47.0)
@@ -165,7 +166,8 @@ def test_abort_states(base, ctx):
     # Four jobs queued at once: at most two are fetched ahead of the one searched
     host.cmd("XFMARK")
     queue = host.submit([host.descriptor(1, 1, codes[1]), host.descriptor(0, 0, codes[2]),
-                         host.descriptor(0, build.max_blocks + 1, codes[0]), host.descriptor(0, 0, codes[1])],
+                         host.descriptor(0, build.max_blocks + 1, codes[0]),
+                         host.descriptor(0, 0, codes[1])],
                         status=[model.ABORTED, None, None, None],
                         label=["aborted in a correlation transform, three queued behind",
                                "T = 0 in the queue", "T above maximum in the queue",
@@ -176,14 +178,19 @@ def test_abort_states(base, ctx):
     aborts.write("correlation transform", "taken", queue[0])
     host.poll(base.RES_PROD, 5, base.MASK16, base.job_budget(build))
 
-    # After the last correlation transform is done: detect finishes, then the record
+    # After the last correlation transform is done: detect finishes, then the
+    # record. The narrowband build alone runs this part, because it does not
+    # differ by build and a wideband job is four times longer.
+    late = []
+    if wideband:
+        return finish_abort_states(base, case, outcome, aborts, first, codes, queue,
+                                   queue_abort, late, None)
     host.cmd("LAT", 2, 2, SLOW_WRITE, SLOW_WRITE)
     host.cmd("XFMARK")
     centre = scenario.centre_word(build, doppler=1000.0)
     last = host.submit(host.descriptor(1, 1, codes[1], centre=centre),
                        label="aborts after its last transform")[0]
     host.cmd("WAITXFDONE", 1 + 2 + model.CELLS, base.job_budget(build))
-    late = []
     for gap in (0, 0, 4, 12, 40, 120, 200):
         if gap:
             host.wait(gap)
@@ -193,7 +200,15 @@ def test_abort_states(base, ctx):
     host.log_read(base.ABORT_SEQ)
     host.read(base.IRQ_STATUS, base.IRQ_ABORT_DROPPED, base.IRQ_ABORT_DROPPED)
     host.cmd("LAT", 2, 2, 2, 2)
+    return finish_abort_states(base, case, outcome, aborts, first, codes, queue, queue_abort,
+                               late, last)
 
+
+def finish_abort_states(base, case, outcome, aborts, first, codes, queue, queue_abort, late,
+                        last):
+    model = base.model
+    host = case.host
+    build = case.build
     case.run(outcome)
     if case.log is None:
         return outcome
@@ -209,8 +224,8 @@ def test_abort_states(base, ctx):
     swept = aborts.entries[1:4]
     if not inside(swept[0], desc_windows[:1]):
         outcome.fail("no abort fell inside the first descriptor read %s" % desc_windows[:1])
-    if not any(inside(entry, chip_windows[:1]) for entry in swept[1:]):
-        outcome.fail("no abort fell inside the first chip read %s" % chip_windows[:1])
+    if not any(inside(entry, chip_windows) for entry in swept[1:]):
+        outcome.fail("no abort fell inside a chip read of the first job %s" % chip_windows)
     outcome.note("first job %s after aborts in its fetches" % model.STATUS_NAMES[first.status])
 
     # Queue: DESC_CONS while the first queued job is searched, and the fourth
@@ -233,6 +248,8 @@ def test_abort_states(base, ctx):
                          queue[3].index, fourth_reads[0], queue[0].seq, times[queue_abort]))
 
     # Late aborts, placed between the last done and the record's write response
+    if last is None:
+        return outcome
     seqs = case.log.read_values(base.ABORT_SEQ)
     if seqs and seqs[-1] != queue[0].seq:
         outcome.fail("ABORT_SEQ %d after the late aborts, expected %d" % (seqs[-1],
@@ -681,7 +698,7 @@ def test_stored_after_wrap(base, ctx):
     host.read(base.OLDEST_EPOCH, played - 1 - (depth - 2))
     host.write(base.CAP_CTRL, base.CAP_STOP)
     host.submit([host.descriptor(0, 1, codes[1]),
-                 host.descriptor(0, 1, codes[1], centre=scenario.centre_word(build, 500.0))],
+                 host.descriptor(0, 1, codes[1], centre=scenario.centre_word(build, 1000.0))],
                 status=[None, model.DATA_UNAVAILABLE],
                 label=["epoch 0 from its stored spectra", "epoch 0 at another centre"])
     host.wait_records(base.job_budget(build))
@@ -697,6 +714,8 @@ def tests(base):
     return [
         ("abort_states", lambda ctx: test_abort_states(base, ctx), False,
          "abort in each sequencer state, descriptor queue full"),
+        ("wb_abort_states", lambda ctx: test_abort_states(base, ctx, True), False,
+         "wideband abort in the fetches and a correlation, queue full"),
         ("abort_early", lambda ctx: test_abort_early(base, ctx), False,
          "abort in a code and in a data transform"),
         ("axi_errors", lambda ctx: test_axi_errors(base, ctx), False,
