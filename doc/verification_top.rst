@@ -71,7 +71,9 @@ any testbench error fails the test.
 The register driver randomizes the skew between AW and W, the ready delays on
 B and R, ``wstrb`` and the protection bits, which the register port ignores.
 Both the register driver and the memory model reset with ``rst_n``, because
-``rst_n`` is the ARESETn of both AXI interfaces. The register port is checked
+``rst_n`` is the ARESETn of both AXI interfaces. The register driver can also
+hold a read and a write valid while ``rst_n`` rises, so that both reach the
+engine in its first clock out of reset. The register port is checked
 for stable B and R responses, for responses only to open requests, and for no
 response VALID during reset.
 
@@ -363,6 +365,9 @@ reach fails that test.
    Front-end reset by mode   fe_reset_modes      NB      Running job OK across a reset in one-shot and   Sample offered at the edge that samples
                                                          in stopped capture, CAPTURE_GAP only while      ``fe_rst_n`` high, first sample at the
                                                          capture runs, window kept while stopped         eighth edge, job on the restarted block
+   First clock after reset   reset_first_clock   NB      ID read and IRQ_ENABLE write valid as rst_n     Both requests valid in the first clock,
+                                                         rises answered OKAY with the right values,      records before and after the reset
+                                                         reset values, a job after
    Stored spectra reuse      stored_after_wrap   NB      Job on a block that left the ring, OK from      Epoch 0 older than OLDEST_EPOCH, another
                                                          its stored spectra with no data transform       centre DATA_UNAVAILABLE
    Every transform           every test          NB, WB  SQNR of 50 dB against ``numpy.fft.fft``, span   Code, data and correlation kinds
@@ -381,8 +386,9 @@ clock. The tests ``overrun_restart``, ``unaligned_start``, ``fe_overflow`` and
 ``abort_waiting`` in ``dv/mutants/top_mutant_tests.py``, which runs them with
 its own command.
 The tests ``abort_states``, ``wb_abort_states``, ``abort_early``,
-``axi_errors``, ``wb_axi_errors``, ``peak_corners``, ``wb_peak_corners``,
-``capture_changes``, ``fe_reset_modes`` and ``stored_after_wrap`` are in
+``axi_errors``, ``wb_axi_errors``, ``reset_first_clock``, ``peak_corners``,
+``wb_peak_corners``, ``capture_changes``, ``fe_reset_modes`` and
+``stored_after_wrap`` are in
 ``dv/top/top_cover_tests.py``.
 
 6.1 Scenarios of the cover points
@@ -423,7 +429,7 @@ the sweep fell in the state aimed at.
    SLVERR and DECERR, record write             record_error, axi_errors, wb_axi_errors
    Backpressure on AR, R, AW, W and B          back_to_back, reset_engine
    Backpressure on AXI4-Lite B and R           Every test (random ready delays of the register driver)
-   Request in the first clock after rst_n      reset_engine
+   Request in the first clock after rst_n      reset_first_clock
    Sample at the first edge after fe_rst_n     fe_reset_modes
    fe_rst_n with a job running                 reset_frontend (continuous), fe_reset_modes (one-shot,
                                                stopped)

@@ -803,6 +803,45 @@ module tb_top
             reset_in_burst();
           join_none
         end
+        // Engine reset that ends with a register read and write already valid,
+        // so both reach the engine in the first clock after rst_n rises
+        "RSTREQ": begin
+          logic [31:0] data;
+          logic [1:0] read_resp;
+          logic [1:0] write_resp;
+          bit read_aborted;
+          bit write_aborted;
+          longint unsigned read_cycle;
+          longint unsigned write_cycle;
+          a = argument(op);
+          b = argument(op);
+          c = argument(op);
+          d = argument(op);
+          e = argument(op);
+          f = argument(op);
+          rst_n <= 1'b0;
+          note($sformatf("RST %0d 0", cycle));
+          repeat (32'(a)) @(posedge clk);
+          drv_araddr  <= b[11:0];
+          drv_arvalid <= 1'b1;
+          drv_awaddr  <= e[11:0];
+          drv_wdata   <= f[31:0];
+          drv_awvalid <= 1'b1;
+          drv_wvalid  <= 1'b1;
+          rst_n <= 1'b1;
+          note($sformatf("RST %0d 1", cycle));
+          fork
+            axil_write(e[11:0], f[31:0], 1'b0, write_resp, write_aborted, write_cycle);
+            axil_read(b[11:0], 1'b0, data, read_resp, read_aborted, read_cycle);
+          join
+          if (write_aborted || read_aborted) fail("request after rst_n cut short");
+          else if (write_resp != OKAY || read_resp != OKAY)
+            fail($sformatf(
+                 "requests after rst_n got responses %0d and %0d", write_resp, read_resp));
+          else if ((data & d[31:0]) != (c[31:0] & d[31:0]))
+            fail($sformatf("read of %03x after rst_n returned %08x, expected %08x", b[11:0],
+                           data, c[31:0]));
+        end
         "SPIN": begin
           logic [31:0] data;
           logic [1:0] resp;

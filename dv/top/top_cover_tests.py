@@ -15,6 +15,10 @@ SLOW_READ = 1500
 # Write latency that stretches a record write
 SLOW_WRITE = 300
 
+# Front-end half period that fills the snapshot ring at about two samples per
+# clk, well below the sample FIFO's overflow rate
+FE_FILL_HALF_PS = 400
+
 
 # -----------------------------------------------------------------------------
 # Log helpers
@@ -402,6 +406,40 @@ def test_axi_errors(base, ctx, wideband=False):
 
 
 # -----------------------------------------------------------------------------
+# Register requests in the first clock after rst_n
+# -----------------------------------------------------------------------------
+def test_reset_first_clock(base, ctx):
+    outcome = base.Outcome("reset_first_clock")
+    case = base.new_case(ctx, "reset_first_clock")
+    host = case.host
+    enables = base.IRQ_ABORT_DROPPED | base.IRQ_OVERRUN
+    host.setup(desc_size=4, res_size=4)
+    code = host.code(3)
+    host.submit(host.descriptor(0, 0, code), label="T = 0 before the reset")
+    host.wait_records(20000)
+
+    # A read of ID and a write of IRQ_ENABLE valid as rst_n rises
+    host.cmd("RSTREQ", 20, base.ID, base.ID_VALUE, base.MASK32, base.IRQ_ENABLE, enables)
+    host.spend(2000)
+    host.segment += 1
+    host.reset_state()
+    host.read(base.IRQ_ENABLE, enables, 0xFF)
+    host.read(base.STATUS, 0, 0xF)
+    host.read(base.DESC_CONS, 0, base.MASK16)
+    host.read(base.RES_PROD, 0, base.MASK16)
+    host.setup(desc_size=4, res_size=4, irq_enable=enables)
+    host.submit(host.descriptor(0, 0, code), label="T = 0 after the reset")
+    host.wait_records(20000)
+    case.run(outcome, expect_transforms=False)
+    if case.log is None:
+        return outcome
+    if len(case.log.reset_cycles()) != 1:
+        outcome.fail("expected one engine reset, saw %d" % len(case.log.reset_cycles()))
+    case.check_records(outcome)
+    return outcome
+
+
+# -----------------------------------------------------------------------------
 # Record fields at their corners
 # -----------------------------------------------------------------------------
 def test_peak_corners(base, ctx, wideband=False):
@@ -674,7 +712,7 @@ def test_stored_after_wrap(base, ctx):
     scenario = base.scenario
     model = base.model
     outcome = base.Outcome("stored_after_wrap")
-    case = base.new_case(ctx, "stored_after_wrap")
+    case = base.new_case(ctx, "stored_after_wrap", fe_half_ps=FE_FILL_HALF_PS)
     host = case.host
     build = case.build
     n = build.points
@@ -722,6 +760,8 @@ def tests(base):
          "DECERR and SLVERR on descriptor, chip and record transfers"),
         ("wb_axi_errors", lambda ctx: test_axi_errors(base, ctx, True), False,
          "wideband DECERR and SLVERR on descriptor, chip and record transfers"),
+        ("reset_first_clock", lambda ctx: test_reset_first_clock(base, ctx), False,
+         "register read and write in the first clock after rst_n"),
         ("peak_corners", lambda ctx: test_peak_corners(base, ctx), False,
          "peak at index 0, ties by cell and by index, second peak past the exclusion"),
         ("wb_peak_corners", lambda ctx: test_peak_corners(base, ctx, True), False,
