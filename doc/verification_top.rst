@@ -359,8 +359,8 @@ reach fails that test.
                                                                                                          point, tie of cells 5 and 36, tie of
                                                                                                          indexes 800 and 3,300 (NB)
    Capture mode changes      capture_changes     NB      Stop of a one-shot, continuous, one-shot and    One-shot stopped, one-shot started while
-                                                         continuous started while capture runs, window   continuous runs and the reverse
-                                                         registers, CAPTURE_DONE, jobs on the newest
+                                                         continuous started while capture runs, window   continuous or one-shot runs, continuous
+                                                         registers, CAPTURE_DONE, jobs on the newest     started while one-shot runs
                                                          and on dropped blocks
    Front-end reset by mode   fe_reset_modes      NB      Running job OK across a reset in one-shot and   Sample offered at the edge that samples
                                                          in stopped capture, CAPTURE_GAP only while      ``fe_rst_n`` high, first sample at the

@@ -596,28 +596,35 @@ def test_capture_changes(base, ctx):
     host.read(base.NEWEST_EPOCH, 11)
     kept = values
 
-    # One-shot of 8 from epoch 12, then continuous started while it runs
+    # One-shot of 8 from epoch 12, another one-shot of 8 started while it runs,
+    # then continuous started while the second one runs
     values, file = stream(254, 5)
     host.start_capture(base.CAP_ONE_SHOT, 8)
     host.fe_wait(host.play(file, 0, 4 * n + n // 3))
     host.read(base.NEWEST_EPOCH, 15)
     host.read(base.OLDEST_EPOCH, 12)
+    cut, file = stream(256, 5)
+    host.start_capture(base.CAP_ONE_SHOT, 8)
+    host.fe_wait(host.play(file, 0, 4 * n + n // 3))
+    host.read(base.STATUS, window, window)
+    host.read(base.OLDEST_EPOCH, 16)
+    host.read(base.NEWEST_EPOCH, 19)
     last, file = stream(255, 3)
     host.start_capture(base.CAP_CONTINUOUS)
     host.fe_wait(host.play(file, 0, 2 * n + n // 3))
     host.read(base.STATUS, window, window)
-    host.read(base.OLDEST_EPOCH, 16)
-    host.read(base.NEWEST_EPOCH, 17)
+    host.read(base.OLDEST_EPOCH, 20)
+    host.read(base.NEWEST_EPOCH, 21)
     host.read(base.IRQ_STATUS, 0, base.IRQ_CAPTURE_DONE | base.IRQ_CAPTURE_GAP
               | base.IRQ_CAPTURE_OVERFLOW | base.IRQ_OVERRUN)
 
     # Jobs: the newest stream searched, the earlier ones gone
-    host.map_epochs(16, last[:2 * n])
+    host.map_epochs(20, last[:2 * n])
     host.map_epochs(8, kept)
-    host.submit([host.descriptor(16, 2, code), host.descriptor(8, 1, code),
-                 host.descriptor(15, 1, code)],
+    host.submit([host.descriptor(20, 2, code), host.descriptor(8, 1, code),
+                 host.descriptor(19, 1, code)],
                 status=[None, model.DATA_UNAVAILABLE, model.DATA_UNAVAILABLE],
-                label=["continuous after one-shot", "one-shot before two restarts",
+                label=["continuous after one-shot", "one-shot before three restarts",
                        "one-shot cut by a START"])
     host.wait_records(base.job_budget(build, 2))
     host.write(base.CAP_CTRL, base.CAP_STOP)
