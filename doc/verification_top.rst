@@ -388,8 +388,7 @@ its own command.
 The tests ``abort_states``, ``wb_abort_states``, ``abort_early``,
 ``axi_errors``, ``wb_axi_errors``, ``reset_first_clock``, ``peak_corners``,
 ``wb_peak_corners``, ``capture_changes``, ``fe_reset_modes`` and
-``stored_after_wrap`` are in
-``dv/top/top_cover_tests.py``.
+``stored_after_wrap`` are in ``dv/top/top_cover_tests.py``.
 
 6.1 Scenarios of the cover points
 ---------------------------------
@@ -436,7 +435,7 @@ the sweep fell in the state aimed at.
    rst_n in a read and in a write burst        reset_engine
    Capture modes and changes                   capture_modes, capture_changes, unaligned_start
    Pin abandons a block in progress, overrun   residency, wb_residency, overrun_restart, wb_t15
-   Gap, then tag invalidation                  tag_gap, reset_frontend
+   Gap, then tag invalidation                  tag_gap
    Job on the oldest resident epoch            residency, wb_residency
    Refill in groups of S and of S/2            speed (T = 16 and 17, T = 8), wb_schedule
    Tag hit and tag miss                        speed, sweep, wb_schedule
