@@ -24,7 +24,8 @@ the parts of the testbench.
                            channel, read and write latency, SLVERR and DECERR injection on
                            address ranges, and the manager's protocol checks
    aq_tb_frontend          Plays sample files on ``fe_clk``, with optional gaps in
-                           ``fe_valid``, and applies ``fe_rst_n`` with samples still offered
+                           ``fe_valid``, and applies ``fe_rst_n`` with samples still offered,
+                           optionally also at the edge that samples ``fe_rst_n`` high
    aq_tb_xf_monitor        Bound into every ``aq_transform``. Records the input beats,
                            ``in_exp``, output beats, ``out_exp`` and ``done_sat`` of each
                            transform and checks the transform protocol
@@ -70,7 +71,9 @@ any testbench error fails the test.
 The register driver randomizes the skew between AW and W, the ready delays on
 B and R, ``wstrb`` and the protection bits, which the register port ignores.
 Both the register driver and the memory model reset with ``rst_n``, because
-``rst_n`` is the ARESETn of both AXI interfaces. The register port is checked
+``rst_n`` is the ARESETn of both AXI interfaces. The register driver can also
+hold a read and a write valid while ``rst_n`` rises, so that both reach the
+engine in its first clock out of reset. The register port is checked
 for stable B and R responses, for responses only to open requests, and for no
 response VALID during reset.
 
@@ -337,6 +340,36 @@ reach fails that test.
                                                          is not resident
    Zero power                zero_power          WB      ZERO_POWER in the record, IRQ_STATUS and irq    All-zero wideband block
    Abort while waiting       abort_waiting       NB      ABORTED record and ABORT_SEQ                    Job waiting for its block
+   Abort states              abort_states,       NB, WB  Idle abort dropped, aborts swept over the       Aborts inside the first descriptor read,
+                             wb_abort_states             descriptor and chip fetches give an ABORTED     the first chip read and a correlation
+                                                         record or ABORT_DROPPED and an OK record, a     transform, and (NB) between the last done
+                                                         correlation abort taken with the searched       and the record write and inside the
+                                                         job's ABORT_SEQ, later ones dropped             record write
+   Early abort               abort_early         NB      ABORTED records with the searched job's         Aborts in a code and in a data transform
+                                                         ABORT_SEQ, a later job OK
+   Descriptor queue full     abort_states,       NB, WB  DESC_CONS at most two ahead of the searched     Four jobs queued behind an idle engine
+                             wb_abort_states             job, the fourth descriptor read only after
+                                                         its abort, queued jobs untouched
+   Transfer errors           axi_errors,         NB, WB  DESC_ERROR for DECERR on every beat,            Chip burst past a 4 KB boundary, beat in
+                             wb_axi_errors               CODE_ERROR for DECERR and SLVERR, HALTED on a   the last chip burst, two halts in one run
+                                                         DECERR and a SLVERR record write, the same
+                                                         record rewritten after RESUME
+   Record corners            peak_corners,       NB, WB  Record against the model, and the model grid    Peak at index 0 in cell 41, second peak
+                             wb_peak_corners             checked for the property aimed at               at distance E + 1 below an excluded
+                                                                                                         point, tie of cells 5 and 36, tie of
+                                                                                                         indexes 800 and 3,300 (NB)
+   Capture mode changes      capture_changes     NB      Stop of a one-shot, continuous, one-shot and    One-shot stopped, one-shot started while
+                                                         continuous started while capture runs, window   continuous or one-shot runs, continuous
+                                                         registers, CAPTURE_DONE, jobs on the newest     started while one-shot runs
+                                                         and on dropped blocks
+   Front-end reset by mode   fe_reset_modes      NB      Running job OK across a reset in one-shot and   Sample offered at the edge that samples
+                                                         in stopped capture, CAPTURE_GAP only while      ``fe_rst_n`` high, first sample at the
+                                                         capture runs, window kept while stopped         eighth edge, job on the restarted block
+   First clock after reset   reset_first_clock   NB      ID read and IRQ_ENABLE write valid as rst_n     Both requests valid in the first clock,
+                                                         rises answered OKAY with the right values,      records before and after the reset
+                                                         reset values, a job after
+   Stored spectra reuse      stored_after_wrap   NB      Job on a block that left the ring, OK from      Epoch 0 older than OLDEST_EPOCH, another
+                                                         its stored spectra with no data transform       centre DATA_UNAVAILABLE
    Every transform           every test          NB, WB  SQNR of 50 dB against ``numpy.fft.fft``, span   Code, data and correlation kinds
                                                          within the transform speed, transform
                                                          protocol, code and data inputs within 40 dB of
@@ -352,6 +385,73 @@ clock. The tests ``overrun_restart``, ``unaligned_start``, ``fe_overflow`` and
 ``past_epoch`` are in ``dv/top/top_capture_tests.py``, and ``zero_power`` and
 ``abort_waiting`` in ``dv/mutants/top_mutant_tests.py``, which runs them with
 its own command.
+The tests ``abort_states``, ``wb_abort_states``, ``abort_early``,
+``axi_errors``, ``wb_axi_errors``, ``reset_first_clock``, ``peak_corners``,
+``wb_peak_corners``, ``capture_changes``, ``fe_reset_modes`` and
+``stored_after_wrap`` are in ``dv/top/top_cover_tests.py``.
+
+6.1 Scenarios of the cover points
+---------------------------------
+
+Table 8 gives the test that creates each scenario of the cover points. A
+scenario timed from the ports by a sweep is checked after the run against
+the logged reads, writes and transforms, and the test fails if no abort of
+the sweep fell in the state aimed at.
+
+.. table:: Table 8. Scenarios and tests
+
+   ==========================================  ===========================================================
+   Scenario                                    Tests
+   ==========================================  ===========================================================
+   Status OK, DESC_ERROR, CODE_ERROR           basic, desc_error, code_error, axi_errors, wb_axi_errors
+   Status BAD_DESCRIPTOR                       bad_descriptor, wb_limits, abort_states, axi_errors
+   Status DATA_UNAVAILABLE                     data_unavailable, capture_changes, stored_after_wrap
+   Status ABORTED                              abort, abort_states, wb_abort_states, abort_waiting
+   Flag DETECT set and clear                   basic, back_to_back, zero_constant
+   Flag SATURATED                              None, see ``clip_reuse`` in section 9
+   Flag ZERO_POWER, zero floor                 zero_power, wb_zero_constant (wideband only, because
+                                               narrowband samples are never zero)
+   Abort with no job                           abort, abort_states, wb_abort_states
+   Abort in the descriptor and chip fetch      abort_states, wb_abort_states
+   Abort in the code and data transforms       abort_early (failing, section 9)
+   Abort in a correlation transform            abort, abort_states, wb_abort_states
+   Abort after the last correlation, in the    abort, abort_states
+   result and in the record write
+   Abort while the job waits for a block       abort_waiting
+   Abort with jobs queued                      abort, abort_states, wb_abort_states
+   ABORT_DROPPED                               abort, abort_states, wb_abort_states
+   Descriptor queue full while a job runs      abort_states, wb_abort_states, back_to_back
+   Result ring full                            ring_full
+   Record write error, then RESUME             record_error, axi_errors, wb_axi_errors
+   SLVERR and DECERR, descriptor read          desc_error, axi_errors, wb_axi_errors
+   SLVERR and DECERR, chip read                code_error, axi_errors, wb_axi_errors
+   SLVERR and DECERR, record write             record_error, axi_errors, wb_axi_errors
+   Backpressure on AR, R, AW, W and B          back_to_back, reset_engine
+   Backpressure on AXI4-Lite B and R           Every test (random ready delays of the register driver)
+   Request in the first clock after rst_n      reset_first_clock
+   Sample at the first edge after fe_rst_n     fe_reset_modes
+   fe_rst_n with a job running                 reset_frontend (continuous), fe_reset_modes (one-shot,
+                                               stopped)
+   rst_n in a read and in a write burst        reset_engine
+   Capture modes and changes                   capture_modes, capture_changes, unaligned_start
+   Pin abandons a block in progress, overrun   residency, wb_residency, overrun_restart, wb_t15
+   Gap, then tag invalidation                  tag_gap
+   Job on the oldest resident epoch            residency, wb_residency
+   Refill in groups of S and of S/2            speed (T = 16 and 17, T = 8), wb_schedule
+   Tag hit and tag miss                        speed, sweep, wb_schedule
+   Stored spectrum after its block left        stored_after_wrap
+   the ring
+   Peak at index 0 and N - 1                   peak_corners, wb_peak_corners, corners
+   Peak in cells 0 and 41                      corners, peak_corners, wb_peak_corners
+   Ties broken by cell and by index            peak_corners
+   Second peak just past the exclusion         peak_corners, wb_peak_corners
+   ==========================================  ===========================================================
+
+The AXI4-Lite AW, W and AR channels are held by the engine's own ready
+signals, which the testbench does not control.
+The engine computes the tied values with its own rounding, so the record of
+a tie is held to the tolerance of Table 4 around the model's peak and not to
+the lower cell or index.
 
 7. RTL cover points
 ===================
@@ -376,9 +476,9 @@ under a generate on ``N1``. Narrowband samples are never zero (section 10),
 so the ZERO_POWER and zero floor points apply to the wideband build.
 
 Three points cannot be reached from the ports and are listed in
-``dv/coverage/exclusions.txt`` with their reasons. Table 8 gives them.
+``dv/coverage/exclusions.txt`` with their reasons. Table 9 gives them.
 
-.. table:: Table 8. Excluded cover points
+.. table:: Table 9. Excluded cover points
 
    ==========================  ==================================================================
    Point                       Reason
@@ -397,11 +497,11 @@ testbench (``transform_corners``), which ``make coverage`` also runs. The
 SATURATED flag of a record can still be set by the detector, so
 ``cp_record_flag_saturated`` is not excluded.
 
-Table 9 lists every point with the builds in which it applies and the
+Table 10 lists every point with the builds in which it applies and the
 top-level tests that reach it. A point with no test is not reached by the
 present top-level tests. The hit counts are taken from ``make coverage``.
 
-.. table:: Table 9. Cover points
+.. table:: Table 10. Cover points
 
    ============================================  ==================================================  ======  ====================================
    Point                                         Event                                               Build   Tests
@@ -515,12 +615,12 @@ present top-level tests. The hit counts are taken from ``make coverage``.
 8. Figures
 ==========
 
-The tests print each figure on a line starting with ``FIGURE:``. Table 10 gives
+The tests print each figure on a line starting with ``FIGURE:``. Table 11 gives
 where each is measured. The default set is measured by ``make test`` through
 ``dv/top/run_top_tests.py``, and the long tests by the same script with the
 argument ``long``.
 
-.. table:: Table 10. Figures
+.. table:: Table 11. Figures
 
    ==================================  ==================  ===============================================
    Figure                              Test                Target
@@ -550,9 +650,9 @@ stored, and divided by T.
 ====================
 
 The tests build the testbench once per build under ``build/top_verify`` with
-Verilator. Table 11 gives the commands.
+Verilator. Table 12 gives the commands.
 
-.. table:: Table 11. Commands
+.. table:: Table 12. Commands
 
    ===================================================  ==============================================
    Command                                              Runs
@@ -592,6 +692,11 @@ leaves a choice. They are avoided by the stimulus where possible.
   every pass is scaled by its growth bound. If no data transform clips in
   ``clip_reuse``, the test fails, because the reuse of a clipped spectrum is
   then not exercised.
+* The test ``abort_early`` fails. A job aborted in its code transform, or in
+  its first data transform, stops the simulation on the assertion
+  ``second_outside_exclusion`` of the detect checker, so its ABORTED record
+  is not checked. The specification requires detect to be finished for an
+  aborted job and gives no exemption for a job with no correlation.
 * Constant input gives a nonzero grid, so its record has no ZERO_POWER flag.
   Only all-zero wideband input gives ZERO_POWER, because narrowband samples
   are never zero.

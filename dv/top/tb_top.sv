@@ -545,7 +545,9 @@ module tb_top
     logic [63:0] e;
     logic [63:0] f;
     int unsigned xf_mark;
-    xf_mark  = 0;
+    int unsigned xf_done_mark;
+    xf_mark = 0;
+    xf_done_mark = 0;
     stop_run = 1'b0;
 
     while (!stop_run) begin
@@ -744,6 +746,7 @@ module tb_top
           action.count = longint'(argument(op));
           action.gap   = 32'(argument(op));
           action.junk  = 1'b0;
+          action.release_junk = 1'b0;
           fe_actions.push_back(action);
           fe_busy = 1'b1;
         end
@@ -753,7 +756,9 @@ module tb_top
           action.file  = 0;
           action.first = -1;
           action.count = longint'(argument(op));
-          action.junk  = argument(op) != 0;
+          b = argument(op);
+          action.junk  = b != 0;
+          action.release_junk = b == 2;
           action.gap   = 0;
           fe_actions.push_back(action);
           fe_busy = 1'b1;
@@ -764,7 +769,9 @@ module tb_top
           fe_action_t action;
           action.kind  = FE_RESET;
           action.count = longint'(argument(op));
-          action.junk  = argument(op) != 0;
+          b = argument(op);
+          action.junk  = b != 0;
+          action.release_junk = b == 2;
           action.file  = int'(argument(op));
           action.first = longint'(argument(op));
           action.gap   = 0;
@@ -796,6 +803,45 @@ module tb_top
             reset_in_burst();
           join_none
         end
+        // Engine reset that ends with a register read and write already valid,
+        // so both reach the engine in the first clock after rst_n rises
+        "RSTREQ": begin
+          logic [31:0] data;
+          logic [1:0] read_resp;
+          logic [1:0] write_resp;
+          bit read_aborted;
+          bit write_aborted;
+          longint unsigned read_cycle;
+          longint unsigned write_cycle;
+          a = argument(op);
+          b = argument(op);
+          c = argument(op);
+          d = argument(op);
+          e = argument(op);
+          f = argument(op);
+          rst_n <= 1'b0;
+          note($sformatf("RST %0d 0", cycle));
+          repeat (32'(a)) @(posedge clk);
+          drv_araddr  <= b[11:0];
+          drv_arvalid <= 1'b1;
+          drv_awaddr  <= e[11:0];
+          drv_wdata   <= f[31:0];
+          drv_awvalid <= 1'b1;
+          drv_wvalid  <= 1'b1;
+          rst_n <= 1'b1;
+          note($sformatf("RST %0d 1", cycle));
+          fork
+            axil_write(e[11:0], f[31:0], 1'b0, write_resp, write_aborted, write_cycle);
+            axil_read(b[11:0], 1'b0, data, read_resp, read_aborted, read_cycle);
+          join
+          if (write_aborted || read_aborted) fail("request after rst_n cut short");
+          else if (write_resp != OKAY || read_resp != OKAY)
+            fail($sformatf(
+                 "requests after rst_n got responses %0d and %0d", write_resp, read_resp));
+          else if ((data & d[31:0]) != (c[31:0] & d[31:0]))
+            fail($sformatf("read of %03x after rst_n returned %08x, expected %08x", b[11:0],
+                           data, c[31:0]));
+        end
         "SPIN": begin
           logic [31:0] data;
           logic [1:0] resp;
@@ -822,7 +868,10 @@ module tb_top
         end
 
         // Transform progress
-        "XFMARK": xf_mark = xform_starts;
+        "XFMARK": begin
+          xf_mark = xform_starts;
+          xf_done_mark = xform_dones;
+        end
         "WAITXF": begin
           longint unsigned deadline;
           a = argument(op);
@@ -832,6 +881,22 @@ module tb_top
             @(posedge clk);
             if (cycle > deadline) begin
               fail($sformatf("transform %0d did not start", xf_mark + a[31:0]));
+              stop_run = 1'b1;
+              break;
+            end
+          end
+          $fwrite(log_fd, "XF %0d %0d\n", cycle, xform_starts);
+        end
+
+        "WAITXFDONE": begin
+          longint unsigned deadline;
+          a = argument(op);
+          b = argument(op);
+          deadline = cycle + b;
+          while (xform_dones < xf_done_mark + a[31:0]) begin
+            @(posedge clk);
+            if (cycle > deadline) begin
+              fail($sformatf("transform %0d did not finish", xf_done_mark + a[31:0]));
               stop_run = 1'b1;
               break;
             end
