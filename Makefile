@@ -6,7 +6,7 @@ SHELL := bash
 .SHELLFLAGS := -eu -o pipefail -c
 
 BUILD  ?= $(or $(AQ_BUILD),build)
-JOBS   ?= $(shell n=$$(nproc 2>/dev/null || echo 1); echo $$(( n < 4 ? n : 4 )))
+JOBS   ?= $(shell nproc 2>/dev/null || echo 1)
 PYTHON ?= python3
 
 export AQ_BUILD := $(BUILD)
@@ -152,13 +152,13 @@ mutants:
 # =============================================================================
 # Coverage and formal
 # =============================================================================
-# make coverage runs the top-level, transform and detect tests on coverage
-# builds and prints line and branch figures per unit. make formal runs every
-# proof under dv/formal.
+# Every top-level, transform and detect simulation of make test runs on a
+# build with coverage on. make coverage merges the data those runs left and
+# fails when it is missing. make formal runs every proof under dv/formal.
 .PHONY: coverage formal
 
 coverage:
-	$(PYTHON) scripts/coverage.py --build-dir $(BUILD)/coverage
+	$(PYTHON) scripts/coverage.py
 
 formal:
 	scripts/formal.sh $(BUILD)/formal

@@ -8,6 +8,7 @@ import concurrent.futures
 import fnmatch
 import os
 import re
+import shutil
 import subprocess
 import sys
 import threading
@@ -44,6 +45,14 @@ def read_entries(path, what):
     return entries
 
 
+# A command may start with after:GLOB,GLOB to wait for the selected tests it names
+def split_after(command):
+    match = re.match(r"after:(\S+)\s+(.*)$", command)
+    if not match:
+        return [], command
+    return match.group(1).split(","), match.group(2)
+
+
 def select(tests, only, exclude):
     chosen = []
     for name in tests:
@@ -55,12 +64,20 @@ def select(tests, only, exclude):
     return chosen
 
 
+def core_count():
+    try:
+        return len(os.sched_getaffinity(0))
+    except AttributeError:
+        return os.cpu_count() or 1
+
+
 # -----------------------------------------------------------------------------
 # Running
 # -----------------------------------------------------------------------------
-def child_environment(build):
+def child_environment(build, name):
     environment = dict(os.environ)
     environment["AQ_BUILD"] = str(build)
+    environment["AQ_COVERAGE_DIR"] = str(build / "coverage" / "data" / name)
     environment["TMPDIR"] = "/tmp"
     # Tests that call make start a make of their own, outside any jobserver
     for key in ("MAKEFLAGS", "MFLAGS", "MAKELEVEL", "MAKEOVERRIDES"):
@@ -69,6 +86,8 @@ def child_environment(build):
 
 
 def run_one(name, command, log_path, environment, timeout):
+    # Coverage data of an earlier run of this test must not survive a failed run
+    shutil.rmtree(environment["AQ_COVERAGE_DIR"], ignore_errors=True)
     started = time.monotonic()
     with open(log_path, "w") as log:
         log.write("$ %s\n" % command)
@@ -95,19 +114,32 @@ def failure_lines(log_path, most=12):
     return [line.strip() for line in text if pattern.search(line)][:most]
 
 
+# Status of every test run so far, read by the coverage report
+def record_results(path, updates):
+    results = {}
+    if path.exists():
+        for line in path.read_text().splitlines()[1:]:
+            fields = line.split("\t")
+            if len(fields) == 3:
+                results[fields[0]] = fields[1:]
+    results.update(updates)
+    path.write_text("test\tstatus\tseconds\n" + "".join(
+        "%s\t%s\t%s\n" % (name, status, seconds) for name, (status, seconds) in results.items()))
+
+
 def main():
-    default_jobs = min(os.cpu_count() or 1, 4)
+    default_jobs = core_count()
     parser = argparse.ArgumentParser(description="Run the tests of dv/testlist.txt")
     parser.add_argument("-j", "--jobs", type=int, default=default_jobs,
-                        help="tests run at once (default %d)" % default_jobs)
+                        help="tests run at once (default: the usable cores, %d)" % default_jobs)
     parser.add_argument("--only", action="append", default=[], metavar="PATTERN",
                         help="run tests whose name matches this glob (repeatable)")
     parser.add_argument("--exclude", action="append", default=[], metavar="PATTERN",
                         help="skip tests whose name matches this glob (repeatable)")
     parser.add_argument("--build", default=os.environ.get("AQ_BUILD", "build"),
                         help="build folder (default $AQ_BUILD or build)")
-    parser.add_argument("--timeout", type=int, default=3600,
-                        help="seconds before a test counts as failed (default 3600)")
+    parser.add_argument("--timeout", type=int, default=5400,
+                        help="seconds before a test counts as failed (default 5400)")
     parser.add_argument("--testlist", default=str(REPO / "dv" / "testlist.txt"))
     parser.add_argument("--known", default=str(REPO / "dv" / "known_failures.txt"))
     args = parser.parse_args()
@@ -122,9 +154,18 @@ def main():
 
     chosen = select(tests, args.only, args.exclude)
     build = Path(args.build)
-    log_folder = (build if build.is_absolute() else REPO / build) / "tests"
+    build = build if build.is_absolute() else REPO / build
+    log_folder = build / "tests"
     log_folder.mkdir(parents=True, exist_ok=True)
-    environment = child_environment(build)
+    results_path = log_folder / "results.tsv"
+
+    # Tests start in list order as soon as a slot is free and what they wait for is done
+    waits = {}
+    commands = {}
+    for name in chosen:
+        patterns, commands[name] = split_after(tests[name])
+        waits[name] = {other for other in chosen if other != name
+                       and any(fnmatch.fnmatch(other, pattern) for pattern in patterns)}
 
     print("running %d tests, %d at a time, logs in %s" % (
         len(chosen), args.jobs, os.path.relpath(log_folder, REPO)), flush=True)
@@ -133,17 +174,37 @@ def main():
 
     results = {}
     lock = threading.Lock()
+    pending = list(chosen)
+    running = {}
+    started = time.monotonic()
     with concurrent.futures.ThreadPoolExecutor(max_workers=max(args.jobs, 1)) as pool:
-        futures = [pool.submit(run_one, name, tests[name], log_folder / (name + ".log"),
-                               environment, args.timeout) for name in chosen]
-        for future in concurrent.futures.as_completed(futures):
-            name, passed, note, elapsed, figures, tail = future.result()
-            if name in known:
-                status = "XPASS" if passed else "XFAIL"
-            else:
-                status = "PASS" if passed else "FAIL"
-            results[name] = status
-            with lock:
+        while pending or running:
+            for name in list(pending):
+                if len(running) >= max(args.jobs, 1):
+                    break
+                if waits[name] <= set(results):
+                    pending.remove(name)
+                    running[pool.submit(run_one, name, commands[name],
+                                        log_folder / (name + ".log"),
+                                        child_environment(build, name), args.timeout)] = name
+            if not running:
+                # Only a cycle of after: entries can leave tests that never start
+                for name in pending:
+                    results[name] = "FAIL"
+                    print("FAIL  %-28s  (waits for itself through after:)" % name)
+                break
+            done, _ = concurrent.futures.wait(running,
+                                              return_when=concurrent.futures.FIRST_COMPLETED)
+            for future in done:
+                del running[future]
+                name, passed, note, elapsed, figures, tail = future.result()
+                if name in known:
+                    status = "XPASS" if passed else "XFAIL"
+                else:
+                    status = "PASS" if passed else "FAIL"
+                with lock:
+                    results[name] = status
+                    record_results(results_path, {name: (status, "%.1f" % elapsed)})
                 line = "%-5s %-28s %7.1f s" % (status, name, elapsed)
                 if note:
                     line += "  (%s)" % note
@@ -168,6 +229,7 @@ def main():
     xfailed = sorted(name for name, status in results.items() if status == "XFAIL")
     xpassed = sorted(name for name, status in results.items() if status == "XPASS")
 
+    print("wall time %.0f s with %d jobs" % (time.monotonic() - started, args.jobs))
     if xpassed:
         print("XPASS %d (now passing, remove from %s): %s" % (
             len(xpassed), os.path.relpath(known_path, REPO), ", ".join(xpassed)))
