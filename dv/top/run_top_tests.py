@@ -4,7 +4,9 @@
 # =============================================================================
 
 import argparse
+import fcntl
 import hashlib
+import json
 import os
 import shutil
 import subprocess
@@ -410,7 +412,29 @@ def design_sources(standin=None):
     return files + [c for c in checkers if c not in files]
 
 
+# Every simulation runs on a build with assertions and coverage on, so the
+# tests and the coverage report share their runs. gcc -O2 takes over 20 minutes
+# on the instrumented classes file and -O1 under a minute.
+COVERAGE_FLAGS = ["--coverage-line", "--coverage-user"]
+COMPILER_FLAGS = "OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O2"
+
+
+def model_root():
+    return Path(os.environ.get("AQ_BUILD", REPO / "build")).resolve() / "models" / "top"
+
+
+def coverage_file(case_folder, name):
+    """Data file of one simulation, in the runner's coverage folder when it gives one."""
+    folder = os.environ.get("AQ_COVERAGE_DIR")
+    if not folder:
+        return case_folder / "coverage.dat"
+    Path(folder).mkdir(parents=True, exist_ok=True)
+    return Path(folder) / (name + ".dat")
+
+
 class Builder:
+    """One model per build, shared by every test and process through a file lock."""
+
     def __init__(self, root, standin=None):
         self.root = root
         self.standin = standin
@@ -419,23 +443,25 @@ class Builder:
 
     def executable(self, build):
         with self.lock:
-            return self._executable(build)
-
-    def _executable(self, build):
-        if build.name in self.built:
+            if build.name not in self.built:
+                folder = self.root / ("tb_" + build.name + ("_standin" if self.standin else ""))
+                folder.mkdir(parents=True, exist_ok=True)
+                with open(folder / "build.lock", "w") as lock:
+                    fcntl.flock(lock, fcntl.LOCK_EX)
+                    self.built[build.name] = self._executable(build, folder)
             return self.built[build.name]
-        folder = self.root / ("tb_" + build.name + ("_standin" if self.standin else ""))
-        folder.mkdir(parents=True, exist_ok=True)
+
+    def _executable(self, build, folder):
         sources = design_sources(self.standin) + TB_FILES
         missing = [s for s in sources if not (REPO / s).exists()]
         if missing:
             raise BuildError("missing sources: %s" % ", ".join(missing))
-        command = ["verilator", "--binary", "--timing", "--assert", "-O3",
+        command = ["verilator", "--binary", "--timing", "--assert", "-O3"] + COVERAGE_FLAGS + [
                    "--x-assign", "unique", "--x-initial", "unique",
                    "--timescale", "1ps/1ps", "-Wno-fatal", "-Wno-lint", "-Wno-style",
                    "-j", "2", "--build-jobs", "2",
                    "--top-module", "tb_top", "-GWIDEBAND=%d" % int(build.wideband),
-                   "-MAKEFLAGS", "OPT_FAST=-O2 OPT_SLOW=-O1 OPT_GLOBAL=-O2",
+                   "-MAKEFLAGS", COMPILER_FLAGS,
                    "--Mdir", str(folder / "obj"), "-o", "tb_top"]
         if (REPO / "rtl" / "lint" / "aq_lint.vlt").exists():
             command.insert(1, "rtl/lint/aq_lint.vlt")
@@ -445,6 +471,7 @@ class Builder:
         stamp = folder / "stamp"
         exe = folder / "obj" / "tb_top"
         if not (stamp.exists() and exe.exists() and stamp.read_text() == digest.hexdigest()):
+            stamp.unlink(missing_ok=True)
             print("BUILD %s (%d design files)" % (build.name, len(sources) - len(TB_FILES)),
                   flush=True)
             started = time.time()
@@ -456,7 +483,6 @@ class Builder:
                 raise BuildError("verilator failed:\n  " + "\n  ".join(errors))
             stamp.write_text(digest.hexdigest())
             print("BUILD %s done in %.0f s" % (build.name, time.time() - started), flush=True)
-        self.built[build.name] = exe
         return exe
 
 
@@ -532,7 +558,9 @@ class Case:
         command = [str(exe), "+case=%s" % self.folder, "+xf=%s" % (self.folder / "xf.bin"),
                    "+max_cycles=%d" % max_cycles, "+clk_half_ps=%d" % CLK_HALF_PS,
                    "+fe_half_ps=%d" % self.fe_half_ps, "+verilator+rand+reset+2",
-                   "+verilator+seed+%d" % self.ctx.seed]
+                   "+verilator+seed+%d" % self.ctx.seed,
+                   "+verilator+coverage+file+%s" % coverage_file(self.folder, "top_%s_%s" % (
+                       self.build.name, self.name))]
         started = time.time()
         try:
             with self.ctx.sim_slots:
@@ -1129,13 +1157,50 @@ def test_sweep(ctx, wideband=False, count=SWEEP_COUNT, name=None):
         b, share, prns, codes, seed = plan
         return sweep_batch(ctx, b, share, prns, codes, seed, wideband, SWEEP_CN0)
 
-    try:
-        ctx.builder.executable(model.build_of(wideband))
-    except BuildError as error:
-        outcome.fail("build: %s" % error)
-        return outcome
-    with ThreadPoolExecutor(max_workers=ctx.jobs) as pool:
-        results = list(pool.map(run, plans))
+    # A part runs every N-th batch and saves its trials, and the combining run checks them all
+    if ctx.combine:
+        trials_seen = []
+        for index in range(1, ctx.combine + 1):
+            path = ctx.part_root / name / ("part_%d.json" % index)
+            if not path.exists():
+                outcome.fail("no trials of part %d/%d (%s)" % (index, ctx.combine, path))
+                continue
+            trials_seen += json.loads(path.read_text())
+    else:
+        if ctx.part:
+            index, total = ctx.part
+            plans = [plan for plan in plans if plan[0] % total == index - 1]
+            saved = ctx.part_root / name / ("part_%d.json" % index)
+            saved.unlink(missing_ok=True)
+        try:
+            ctx.builder.executable(model.build_of(wideband))
+        except BuildError as error:
+            outcome.fail("build: %s" % error)
+            return outcome
+        with ThreadPoolExecutor(max_workers=ctx.jobs) as pool:
+            results = list(pool.map(run, plans))
+        trials_seen = []
+        for batch_outcome, case in results:
+            outcome.merge(batch_outcome)
+            for job in case.host.jobs:
+                if job.record is None or job.result is None or job.record.status != model.OK:
+                    continue
+                record = job.record
+                result = job.result
+                error = None
+                if record.floor and record.peak and result.floor > 0:
+                    error = model.db_error(record.peak / record.floor, result.peak / result.floor)
+                trials_seen.append(dict(label=job.label, record=[record.peak_cell,
+                                                                 record.peak_index],
+                                        model=[int(result.peak_cell), int(result.peak_index)],
+                                        detected=bool(record.flags & model.FLAG_DETECT),
+                                        error=None if error is None else float(error)))
+        if ctx.part:
+            saved.parent.mkdir(parents=True, exist_ok=True)
+            saved.write_text(json.dumps(trials_seen))
+            outcome.note("part %d/%d: %d trials saved in %s" % (index, total, len(trials_seen),
+                                                                saved))
+            return outcome
 
     trials = 0
     agree = 0
@@ -1144,26 +1209,19 @@ def test_sweep(ctx, wideband=False, count=SWEEP_COUNT, name=None):
     worst_ratio = 0.0
     ratio_bad = 0
     detections = 0
-    for batch_outcome, case in results:
-        outcome.merge(batch_outcome)
-        for job in case.host.jobs:
-            if job.record is None or job.result is None or job.record.status != model.OK:
-                continue
-            trials += 1
-            record = job.record
-            result = job.result
-            same = (record.peak_cell, record.peak_index) == (result.peak_cell, result.peak_index)
-            agree += same
-            cell_agree += record.peak_cell == result.peak_cell
-            detections += bool(record.flags & model.FLAG_DETECT)
-            if record.floor and record.peak and result.floor > 0:
-                error = model.db_error(record.peak / record.floor, result.peak / result.floor)
-                worst_ratio = max(worst_ratio, abs(error))
-                ratio_bad += abs(error) > model.POWER_TOL_DB
-            if not same:
-                misses.append("%s: record cell %d index %d, model cell %d index %d" % (
-                    job.label, record.peak_cell, record.peak_index, result.peak_cell,
-                    result.peak_index))
+    for trial in trials_seen:
+        trials += 1
+        same = trial["record"] == trial["model"]
+        agree += same
+        cell_agree += trial["record"][0] == trial["model"][0]
+        detections += trial["detected"]
+        if trial["error"] is not None:
+            worst_ratio = max(worst_ratio, abs(trial["error"]))
+            ratio_bad += abs(trial["error"]) > model.POWER_TOL_DB
+        if not same:
+            misses.append("%s: record cell %d index %d, model cell %d index %d" % (
+                trial["label"], trial["record"][0], trial["record"][1], trial["model"][0],
+                trial["model"][1]))
     if trials < count:
         outcome.fail("only %d of %d trials produced an OK record" % (trials, count))
     share = agree / trials if trials else 0.0
@@ -2137,7 +2195,7 @@ class Context:
         self.root = args.build_dir
         self.case_root = args.build_dir / "cases"
         self.case_root.mkdir(parents=True, exist_ok=True)
-        self.builder = Builder(args.build_dir, args.standin)
+        self.builder = Builder(getattr(args, "model_dir", None) or model_root(), args.standin)
         self.seed = args.seed
         self.keep = args.keep
         self.count = args.count
@@ -2145,19 +2203,17 @@ class Context:
         self.batches = args.batches
         self.wall_limit = args.wall_limit
         self.speed_blocks = args.speed_blocks
+        self.part = getattr(args, "part", None)
+        self.combine = getattr(args, "combine", None)
+        self.part_root = self.root.parent / "parts"
         self.sim_slots = threading.Semaphore(self.jobs)
 
 
-def known_issues():
-    path = REPO / "dv" / "top" / "known_issues.txt"
-    issues = {}
-    if path.exists():
-        for line in path.read_text().splitlines():
-            line = line.split("#")[0].strip()
-            if line:
-                name, _, reason = line.partition(" ")
-                issues[name] = reason.strip()
-    return issues
+def part_of(text):
+    index, _, total = text.partition("/")
+    if not (index.isdigit() and total.isdigit() and 1 <= int(index) <= int(total)):
+        raise argparse.ArgumentTypeError("a part is K/N with 1 <= K <= N")
+    return int(index), int(total)
 
 
 def main():
@@ -2173,17 +2229,36 @@ def main():
     parser.add_argument("--speed-blocks", type=lambda s: [int(x) for x in s.split(",")],
                         default=list(SPEED_BLOCKS))
     parser.add_argument("--wall-limit", type=int, default=3600)
+    parser.add_argument("--model-dir", type=Path, default=None,
+                        help="folder of the shared models (default $AQ_BUILD/models/top)")
+    parser.add_argument("--part", type=part_of, default=None,
+                        help="run part K/N of a sweep's batches and save its trials")
+    parser.add_argument("--combine", type=int, default=None, metavar="N",
+                        help="check a sweep from the trials of its N saved parts")
+    parser.add_argument("--build-only", choices=["nb", "wb"], action="append", default=[],
+                        help="build the shared model of a build and stop")
     parser.add_argument("--keep", action="store_true", help="keep transform dumps")
     parser.add_argument("--standin", type=Path, action="append", default=[],
                         help="replace the RTL by behavioral files, to debug the testbench")
     args = parser.parse_args()
     args.jobs = max(1, min(args.jobs, 2))
     args.build_dir = args.build_dir.resolve()
+    args.model_dir = args.model_dir.resolve() if args.model_dir else None
     args.standin = [p.resolve() for p in args.standin]
 
     if args.list:
         for name, _, long_run, text in TESTS:
             print("%-18s %-5s %s" % (name, "long" if long_run else "", text))
+        return 0
+
+    if args.build_only:
+        builder = Builder(args.model_dir or model_root(), args.standin)
+        try:
+            for name in args.build_only:
+                print("model %s" % builder.executable(model.build_of(name == "wb")))
+        except BuildError as error:
+            print("FAIL build: %s" % error)
+            return 1
         return 0
 
     names = args.tests or ["all"]
@@ -2201,8 +2276,7 @@ def main():
             selected += match
 
     ctx = Context(args)
-    issues = known_issues()
-    passed = failed = known = 0
+    passed = failed = 0
 
     def run(entry):
         name, function, _, _ = entry
@@ -2227,26 +2301,17 @@ def main():
         for line in outcome.figures:
             print("FIGURE: %s" % line)
         if outcome.failures:
-            tag = "KNOWN" if name in issues else "FAIL"
             for line in outcome.failures[:40]:
                 print("  %s" % line)
             if len(outcome.failures) > 40:
                 print("  ... %d more" % (len(outcome.failures) - 40))
-            print("%s %s (%.0f s)%s" % (tag, name, outcome.seconds,
-                                         " known issue: " + issues[name] if name in issues
-                                         else ""), flush=True)
-            if name in issues:
-                known += 1
-            else:
-                failed += 1
+            print("FAIL %s (%.0f s)" % (name, outcome.seconds), flush=True)
+            failed += 1
         else:
-            print("PASS %s (%.0f s)%s" % (name, outcome.seconds,
-                                          " (listed as a known issue, now passing)"
-                                          if name in issues else ""), flush=True)
+            print("PASS %s (%.0f s)" % (name, outcome.seconds), flush=True)
             passed += 1
     pool.shutdown()
-    print("%d passed, %d failed%s" % (passed, failed, ", %d known issues" % known if known
-                                      else ""))
+    print("%d passed, %d failed" % (passed, failed))
     return 1 if failed else 0
 
 
