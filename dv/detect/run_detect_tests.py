@@ -547,11 +547,12 @@ def build_tb(args, name):
     folder.mkdir(parents=True, exist_ok=True)
     files = sources()
     command = ["verilator", "--binary", "--timing", "--assert", "-O3",
+               "--coverage-line", "--coverage-user",
                "--x-assign", "unique", "--x-initial", "unique", "--timescale", "1ns/1ps",
                "-Wno-fatal", "-j", str(args.build_jobs), "--build-jobs", str(args.build_jobs),
                "--top-module", "tb_detect",
                "-GWIDEBAND=%d" % wideband, "-GR5_DIGITS=%d" % digits,
-               "-MAKEFLAGS", "OPT_FAST=-O2 OPT_SLOW=-O1 OPT_GLOBAL=-O2",
+               "-MAKEFLAGS", "OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O2",
                "--Mdir", str(folder / "obj"), "-o", "tb_detect"]
     command += [str(path) for path in files]
     digest = hashlib.sha256(" ".join(command).encode())
@@ -572,6 +573,15 @@ def build_tb(args, name):
     return binary
 
 
+def coverage_file(results, name):
+    """Data file of one simulation, in the runner's coverage folder when it gives one."""
+    folder = os.environ.get("AQ_COVERAGE_DIR")
+    if not folder:
+        return results.with_suffix(".dat")
+    Path(folder).mkdir(parents=True, exist_ok=True)
+    return Path(folder) / (name + ".dat")
+
+
 def simulate(binary, folder, tag, build, jobs):
     vectors = folder / (tag + ".vec")
     results = folder / (tag + ".out")
@@ -580,7 +590,8 @@ def simulate(binary, folder, tag, build, jobs):
     if results.exists():
         results.unlink()
     command = [str(binary), "+vectors=" + str(vectors), "+results=" + str(results),
-               "+verilator+rand+reset+2", "+verilator+seed+%d" % SIM_SEED]
+               "+verilator+rand+reset+2", "+verilator+seed+%d" % SIM_SEED,
+               "+verilator+coverage+file+%s" % coverage_file(results, folder.name + "_" + tag)]
     with open(log_path, "w") as log:
         try:
             code = subprocess.call(command, stdout=log, stderr=subprocess.STDOUT,

@@ -100,6 +100,7 @@ def build(args, size):
     sources = design_sources(args)
     sources += [REPO / "dv" / "transform" / "tb_transform.sv"]
     command = ["verilator", "--binary", "--timing", "--assert", "-O3",
+               "--coverage-line", "--coverage-user",
                "--x-assign", "unique", "--timescale", "1ns/1ps", "--x-initial", "unique",
                "-Wno-fatal", "-j", "2",
                "--top-module", "tb_transform",
@@ -148,6 +149,15 @@ def build_locked(args, size, folder, command, sources):
 # -----------------------------------------------------------------------------
 # Simulation
 # -----------------------------------------------------------------------------
+def coverage_file(results, name):
+    """Data file of one simulation, in the runner's coverage folder when it gives one."""
+    folder = os.environ.get("AQ_COVERAGE_DIR")
+    if not folder:
+        return results.with_suffix(".dat")
+    Path(folder).mkdir(parents=True, exist_ok=True)
+    return Path(folder) / (name + ".dat")
+
+
 def simulate(binary, folder, tag, n, jobs):
     vectors = folder / (tag + ".vec")
     results = folder / (tag + ".out")
@@ -156,7 +166,8 @@ def simulate(binary, folder, tag, n, jobs):
     if results.exists():
         results.unlink()
     command = [str(binary), "+vectors=" + str(vectors), "+results=" + str(results),
-               "+verilator+rand+reset+2", "+verilator+seed+%d" % SIM_SEED]
+               "+verilator+rand+reset+2", "+verilator+seed+%d" % SIM_SEED,
+               "+verilator+coverage+file+%s" % coverage_file(results, folder.name + "_" + tag)]
     with open(log_path, "w") as log:
         try:
             code = subprocess.call(command, stdout=log, stderr=subprocess.STDOUT,
