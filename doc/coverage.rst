@@ -12,15 +12,18 @@ procedural code. Continuous assignments carry no point, and toggle coverage
 is not taken. The design is the file list ``rtl/aq_rtl.f``. Bound checkers,
 testbenches and the ASAP7 RAM tiles are outside the figures.
 
-``scripts/coverage.py`` builds the testbenches of three test runners with the
-coverage flags and runs their tests through the runners' own test functions,
-so every check of a test applies unchanged. Each simulation writes its own
-data file, and ``verilator_coverage`` merges the files and gives the figures.
-A module is built at several parameter values (both builds, and the reduced
-transform and detect sizes), and the points of every specialization and
-instance of one source line are added together. A point is therefore hit
-when any build or size reaches it. The data of a test that fails, a test on
-the known-issues list included, is left out.
+Every simulation of ``make test`` runs once, on a build with assertions and
+coverage on, so the tests and the coverage report share their runs. The
+top-level, transform and detect runners compile their models with
+``--coverage-line --coverage-user``, and each simulation writes its own data
+file into ``$AQ_BUILD/coverage/data/TEST``, where ``dv/run_tests.py`` points
+it for the test list entry TEST. ``make coverage`` then runs
+``scripts/coverage.py``, which reads no simulation of its own. It merges the
+data files of the entries that passed with ``verilator_coverage``, adds the
+points of every specialization and instance of one source line together, and
+gives the figures of each unit through ``verilator_coverage``. A point is
+therefore hit when any build, size or test reaches it. The data of a failing
+entry, a listed known failure included, is left out and named.
 
 Table 1 lists the runs that feed the figures.
 
@@ -29,22 +32,17 @@ Table 1 lists the runs that feed the figures.
    ================  ========================================  ==================================
    Testbench         Tests                                     Builds
    ================  ========================================  ==================================
-   ``tb_top``        The default set of                        Narrowband and wideband
-                     ``dv/top/run_top_tests.py`` without
-                     ``model``, ``sweep``, ``wb_schedule``
-                     and ``past_epoch``, with ``speed``
-                     limited to one job of T = 17 (26 tests)
-   ``tb_transform``  Every test of                             8x25, 8x125, 32x25, 8x625, 32x625
-                     ``dv/transform/run_transform_tests.py``
-   ``tb_detect``     Every size of                             nb_200, wb_800, nb_5000, wb_20000
-                     ``dv/detect/run_detect_tests.py``
+   ``tb_top``        Every ``top_`` entry of                   Narrowband and wideband
+                     ``dv/testlist.txt`` that simulates,
+                     the sweep parts included
+   ``tb_transform``  Every ``transform_`` entry except         8x25, 8x125, 32x25, 8x625, 32x625
+                     ``transform_kernels``
+   ``tb_detect``     Every ``detect_`` entry                   nb_200, wb_800, nb_5000, wb_20000
    ================  ========================================  ==================================
 
-T = 17 is the shortest job with more blocks than there are spectrum slots,
-and the full ``speed`` test and ``sweep`` would take most of the run time.
-Coverage builds are compiled with ``-O1`` instead of the runners' ``-O2``,
-because gcc takes over 20 minutes at ``-O2`` on the instrumented top-level
-model and under a minute at ``-O1``.
+Coverage builds are compiled with ``-O1`` instead of ``-O2``, because gcc
+takes over 20 minutes at ``-O2`` on the instrumented top-level model and under
+a minute at ``-O1``.
 
 2. Targets and checks
 =====================
@@ -52,11 +50,22 @@ model and under a minute at ``-O1``.
 At least 90 % of the line points and 90 % of the branch points must be hit,
 in every unit (a folder of ``rtl``) and in total. The cover points of the
 top-level test plan are checked by the tests themselves, and a test that
-misses one reports a failure starting with ``cover point:``, which fails
-``make coverage``. The run also fails when a test fails that is not a known
-issue, when a simulation of a passing test leaves no data file, when a design
-module with procedural code has no point, when an exclusion has no reason or
-excludes nothing, and when ``verilator_coverage`` gives no summary.
+misses one fails.
+
+The labeled cover properties of the bound checkers (a label that begins
+``cp_``) and the bins of testbench covergroups whose name begins ``cg_`` are
+listed with their hit counts for each build, narrowband and wideband, from
+the merged data of that build's top-level runs. Verilator writes a cover
+property as a point of type ``user`` named by its label, and a covergroup bin
+as a point of type ``covergroup``. A point with no hit fails the run unless
+an exclusion names it. A build whose data holds none of these points is
+reported as having 0 cover points.
+
+``make coverage`` also fails when the test results of ``make test`` are
+missing, when an entry that simulates has not run, when one that passed left
+no data file, when a design module with procedural code has no point, when an
+exclusion has no reason or excludes nothing, and when ``verilator_coverage``
+gives no summary.
 
 3. Exclusions
 =============
@@ -65,7 +74,9 @@ Exclusions are listed in ``dv/coverage/exclusions.txt``, one a line, with the
 file, the lines (a number, a range or a regular expression on the source
 line) and the reason. A suffix such as ``@else`` or ``@cond_then`` on the
 lines keeps only the points of that kind, so that the other arm of the same
-line stays in the figures. Table 2 groups them.
+line stays in the figures. The suffix ``@nb`` or ``@wb`` limits an exclusion of
+a cover point to the cover point list of that build. Table 2 groups the
+exclusions of line and branch points.
 
 .. table:: Table 2. Exclusions
 
@@ -117,37 +128,17 @@ set by the detector.
 4. Coverage figures
 ===================
 
-Table 3 gives the figures measured by ``make coverage`` as the ``coverage``
-entry of ``make ci``, run by ``.ci/run`` in a clean clone on 8 cores next to the
-other tests. The run took 36 minutes, builds included.
-
-.. table:: Table 3. Coverage figures (``make coverage``)
-
-   ==========  ===========  ========  =============  ==========
-   Unit        Line points  Lines     Branch points  Branches
-   ==========  ===========  ========  =============  ==========
-   capture     30           100.0 %   82             100.0 %
-   common      22           100.0 %   38             100.0 %
-   detect      153          98.7 %    150            96.7 %
-   host        64           96.9 %    110            99.1 %
-   replica     552          99.8 %    72             100.0 %
-   sequencer   84           98.8 %    168            97.6 %
-   store       94           100.0 %   88             96.6 %
-   top         1            100.0 %   2              100.0 %
-   transform   650          97.8 %    170            100.0 %
-   Total       1,650        98.8 %    880            98.5 %
-   ==========  ===========  ========  =============  ==========
-
-Every unit meets the target. The test ``clip_reuse`` is on the known-issues
-list and fails, so its data is not in the figures.
+``make coverage`` prints the figures of every unit and the total as
+``FIGURE: coverage`` lines, then every point not hit. The figures of the
+current flow are given in the README once measured.
 
 5. Points not hit
 =================
 
-Table 4 lists the points that no run reached, with the condition that would
+Table 3 lists the points that no run reached, with the condition that would
 reach them.
 
-.. table:: Table 4. Points not hit
+.. table:: Table 3. Points not hit
 
    ==============================  ==============================================================
    Where                           Condition
@@ -171,8 +162,9 @@ reach them.
                                    of every table
    ==============================  ==============================================================
 
-``scripts/coverage.py`` writes the full list of points not hit, and sources
-annotated with the hit counts, to the ``report`` folder of its build folder.
+``scripts/coverage.py`` writes the merged data, the data of each unit and of
+each build's top-level runs, and sources annotated with the hit counts by
+``verilator_coverage --annotate``, to ``$AQ_BUILD/coverage/report``.
 
 6. Formal proofs
 ================
@@ -185,10 +177,10 @@ runs past ``FORMAL_TIMEOUT`` (1,800 s by default) fail the run. The line of
 each task gives its mode and depth. A prove task is a k-induction proof and
 holds for any length when it passes. A cover task searches to its depth.
 
-Table 5 gives the results measured by ``make formal``. The run took 8
+Table 4 gives the results measured by ``make formal``. The run took 8
 minutes with two parallel jobs.
 
-.. table:: Table 5. Proofs (``make formal``)
+.. table:: Table 4. Proofs (``make formal``)
 
    ==========  ==================  ==========================  ==========  ======
    Folder      Proof file          Tasks                       Depth       Result
@@ -203,16 +195,16 @@ minutes with two parallel jobs.
 7. Running
 ==========
 
-Table 6 gives the commands.
+Table 5 gives the commands.
 
-.. table:: Table 6. Commands
+.. table:: Table 5. Commands
 
-   ==========================================================  ==========================================
-   Command                                                     Runs
-   ==========================================================  ==========================================
-   ``make coverage``                                           Every run of Table 1, then the figures
-   ``make formal``                                             Every proof under ``dv/formal``
-   ``scripts/coverage.py --report-only``                       The figures again from the data of the
-                                                               last run, after an exclusion changes
-   ``scripts/coverage.py --top basic --transform --detect``    A subset, here one top-level test only
-   ==========================================================  ==========================================
+   ==============================================  ==============================================
+   Command                                         Runs
+   ==============================================  ==============================================
+   ``make test``                                   Every test, with coverage data, then the
+                                                   ``coverage`` entry
+   ``make coverage``                               The figures and cover points from the data
+                                                   that ``make test`` left
+   ``make formal``                                 Every proof under ``dv/formal``
+   ==============================================  ==============================================

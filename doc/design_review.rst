@@ -42,7 +42,7 @@ state of each covering test is in the README.
         passes are distinct radix-5 passes.
    10   Up to 64 ms of integration is asked for, but the 2.56-Mbit            medium    Wideband T is limited to 15 by the snapshot size. A larger T gets   ``wb_limits``, ``wb_t15``
         snapshot holds 16 wideband blocks, one of them the write slot.                  BAD_DESCRIPTOR.
-   11   The 200-scenario detection sweep costs 50 to 170 million engine       medium    Several codes per snapshot, a faster front-end clock where the      ``top_nb_sweep`` run time
+   11   The 200-scenario detection sweep costs 50 to 170 million engine       medium    Several codes per snapshot, a faster front-end clock where the      ``top_sweep`` run time
         cycles, against a CI that aims at ten minutes.                                  test is not about the front end, parallel simulations.
    12   Top-K insertion of a 30-bit value against ten entries in one cycle,   low       Systolic top-K insertion, chip carry computed a cycle ahead.        ``make synth`` timing report
         and the code NCO carry followed by the wrap at L, each need about

@@ -30,23 +30,19 @@ committed before any run. Table 1 lists its columns.
    test        Test that must fail on the mutant
    ==========  ==============================================================
 
-1.1 Drawing
------------
+1.1 Rows
+--------
 
-``python3 scripts/mutants.py draw UNIT`` adds rows until the unit holds its
-share of control and datapath rows. The candidates are the code lines of the
-unit's ``.sv`` files. Packages, bound checkers (``*_chk.sv``), generated
-tables and the ASAP7 RAM tiles are left out, and so are declarations, port
-lists and lines that only open or close a block. A line is control or datapath
-by the words of its identifiers (for example ``valid``, ``state`` and
-``count`` against ``re``, ``sum`` and ``data``). A line with as many of one as
-of the other is not drawn.
-
-The lines of each unit and class are put in order once by ``shuf`` with a fixed
-random source, so the same sources give the same draw. The first lines in that
-order that take an operator become rows. The operator of a line is chosen from
-the operators that apply to it by a hash of its file, number and text. Table 2
-lists the operators.
+The rows were drawn for each unit from the code lines of its ``.sv`` files.
+Packages, bound checkers (``*_chk.sv``), generated tables and the ASAP7 RAM
+tiles were left out, and so were declarations, port lists and lines that only
+open or close a block. A line is control or datapath by the words of its
+identifiers (for example ``valid``, ``state`` and ``count`` against ``re``,
+``sum`` and ``data``). The lines of each unit and class were put in order by
+``shuf`` with a fixed random source, and the first lines that take an
+operator became rows. A new row is added by hand at the end of the table, with
+the next id, a code line of the unit, one operator of Table 2 and the test
+that must fail. Table 2 lists the operators.
 
 .. table:: Table 2. Operators
 
@@ -63,19 +59,18 @@ lists the operators.
    ``add_to_subtract``         First ``+`` becomes ``-``, datapath lines only
    ==========================  =================================================
 
-The test of a row comes from the unit's entry in ``UNITS``. A file can have
-its own test, other lines get the test of their class, and a line that names
-``rst_n`` or sits under ``if (!rst_n)`` gets the unit's reset test. The test
-may be set by hand before the row's first run where the rule picks a test that
-does not reach the line.
+The test of a row names an entry of ``dv/testlist.txt``. A row of the
+transform or detect unit runs the entry ``transform_TEST`` or
+``detect_TEST``, and any other row the entry ``TEST``, ``top_TEST`` or
+``formal_TEST``, whichever exists first. The mutant runs exactly the command
+that CI runs for that entry.
 
 1.2 Table rules
 ---------------
 
-Rows are only added. ``python3 scripts/mutants.py prune`` removes a row when
-its mutant did not build in the last run or its line is gone from the
-sources. A removed row moves to ``dv/mutants/removed.tsv`` with the reason,
-and a later draw skips its line. A row whose mutant survives keeps its line
+Rows are only added. A row leaves the table only when its mutant does not
+build or its line is gone from the sources, and it then moves to
+``dv/mutants/removed.tsv`` with the reason. A row whose mutant survives keeps its line
 and gets a test that kills it, or is shown equivalent in
 ``dv/mutants/waivers.tsv``, which may hold at most two rows, each with a
 reason.
@@ -110,20 +105,27 @@ store and replica rows run top-level tests.
 2. Runs
 =======
 
-``make mutants`` runs ``python3 scripts/mutants.py run`` on every row. The
-run copies ``rtl``, ``dv`` and ``scripts`` once into ``$AQ_BUILD/mutants/source``
-so that every mutant sees the same sources. Each distinct test is first run
-on an unchanged copy (the baseline). The mutants of a test run only when its
-baseline passes, and each runs on its own copy with its own build folder.
+``make mutants`` runs ``python3 scripts/mutants.py run`` on every row. Each
+distinct test is first run on an unchanged copy of ``rtl``, ``dv``,
+``scripts`` and the ``Makefile`` (the baseline). The mutants of a test run
+only when its baseline passes, and each runs on its own copy with its own
+build folder.
 
 Up to ``--jobs`` mutants run at the same time. The default is half the cores,
 at most 4. Every build goes through one ccache folder,
 ``$AQ_BUILD/mutants/ccache``, so a mutant recompiles only the C++ files that
 its change touches.
 
-Most tests are those of the unit runners. Table 4 lists the tests that the
-script names itself, for the shared wrappers and for rows that no runner test
-could kill.
+In ``make ci`` the rows run as six parts, ``mutants.1`` to ``mutants.6``
+(``scripts/mutants.py run --part K/6``), which the test runner spreads over
+the cores. A part takes whole tests, so each baseline runs once, and the parts
+are balanced by their number of rows and baselines. The entry ``mutants``
+(``scripts/mutants.py report --parts 6``) then gives the verdict over the
+results of all parts.
+
+Most tests are those of the unit runners. Table 4 lists the other tests that
+rows name, for the shared wrappers and for rows that no runner test could
+kill.
 
 .. table:: Table 4. Tests outside the unit runners
 
@@ -165,14 +167,15 @@ A mutant has a wall-clock limit of four times its baseline time, and at least
    line-gone           The old text is not found in the copy
    baseline-fail       The test fails without the mutant, so the row is not run
                        (likewise ``baseline-timeout`` and ``baseline-no-build``)
-   error               The script itself failed on the row
    ==================  ==============================================================
 
-Only ``killed`` counts as a kill. ``make mutants`` exits with 0 only when
-every row is killed or listed in ``waivers.tsv``, and the waiver file holds at
-most two rows, each with a reason. The run writes ``results.tsv`` and a log
-per baseline and per mutant under ``$AQ_BUILD/mutants``, and prints the
-figures ``mutants killed`` per unit and in total, with the wall time.
+Only ``killed`` counts as a kill, and a crash of the script fails the run.
+``make mutants`` exits with 0 only when every row is killed or listed in
+``waivers.tsv``, and the waiver file holds at most two rows, each with a
+reason. The run writes ``results_all.tsv`` (or
+``results_partK.tsv`` for a part) and a log per baseline and per mutant under
+``$AQ_BUILD/mutants``, and prints the figures ``mutants killed`` per unit and
+in total.
 
 3. Results
 ==========

@@ -379,12 +379,12 @@ tops of section 2.4.
 
 .. table:: Table 8. Correlation transform SQNR, worst over the test
 
-   ==================================  ============  ==================
+   ==================================  ============  ======================
    Test                                SQNR          Make target
-   ==================================  ============  ==================
-   zero_constant (narrowband)          61.6 dB       top_nb_capture
-   basic (narrowband)                  76.0 dB       top_nb_jobs
-   disparate (narrowband)              74.3 dB       top_nb_jobs
-   wb_zero_constant (wideband)         55.1 dB       top_wb
-   wb_basic (wideband)                 75.4 dB       top_wb
-   ==================================  ============  ==================
+   ==================================  ============  ======================
+   zero_constant (narrowband)          61.6 dB       top_zero_constant
+   basic (narrowband)                  76.0 dB       top_basic
+   disparate (narrowband)              74.3 dB       top_disparate
+   wb_zero_constant (wideband)         55.1 dB       top_wb_zero_constant
+   wb_basic (wideband)                 75.4 dB       top_wb_basic
+   ==================================  ============  ======================

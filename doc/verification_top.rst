@@ -403,10 +403,23 @@ Verilator. Table 9 gives the commands.
    ``dv/top/run_top_tests.py sweep --count 200``        The sweep with a given number of trials
    ``dv/top/run_top_tests.py wb_sweep``                 The short wideband sweep of 40 trials
    ``dv/top/run_top_tests.py --list``                   The list of tests
+   ``dv/top/run_top_tests.py sweep --part 2/4``         Every fourth batch of the sweep from the
+                                                        second, with its trials saved
+   ``dv/top/run_top_tests.py sweep --combine 4``        The sweep's checks over the trials of its
+                                                        four saved parts
+   ``dv/top/run_top_tests.py --build-only nb``          The shared narrowband model only
    ===================================================  ==============================================
 
-A test listed in ``dv/top/known_issues.txt``, one name and reason per line,
-still runs and is reported as KNOWN instead of failing the run.
+Every test builds on the shared model of its build in ``$AQ_BUILD/models/top``
+(``build/models/top`` by default). The model is built once, under a file lock,
+so tests in separate processes wait for the first build and then reuse it.
+It is compiled with assertions and with line and user coverage, and every
+simulation writes its own coverage data file (see ``doc/coverage.rst``).
+
+In ``dv/testlist.txt`` each top-level test is an entry of its own, and the
+sweeps run as four parts and a combining entry. A test that is expected to
+fail is listed by its entry name in ``dv/known_failures.txt`` with its reason,
+still runs, and is reported as XFAIL by ``dv/run_tests.py``.
 
 9. Questions on the specification
 =================================

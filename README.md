@@ -78,11 +78,36 @@ make ci
 It runs lint (Verilator `-Wall` and slang on both builds), elaboration
 (Yosys with `read_slang`, no latch, loop, undriven or multiply driven net), and
 every test of `dv/testlist.txt` (unit and top-level testbenches, the proofs,
-the mutants and coverage), and it ends with the line `N passed, N failed`. A
-listed known failure is reported as XFAIL and does not fail the run. On eight
-cores the run takes about 70 minutes. `.ci/run` checks and installs the
-tools and then calls `make ci`. `make lint`, `make elab`, `make test`,
-`make mutants` and `make coverage` run the parts.
+the mutants and coverage), and it ends with the line `N passed, N failed`.
+`.ci/run` checks and installs the tools and then calls `make ci`. `make lint`,
+`make elab`, `make test`, `make mutants`, `make coverage` and `make formal`
+run the parts.
+
+`dv/run_tests.py` runs as many entries at once as there are usable cores
+(`nproc`, or `JOBS=N`), in list order, so the longest entries are listed
+first. Every simulation runs once, on a build with assertions and coverage
+on. `make test` leaves the coverage data of each entry in
+`build/coverage/data`, and `make coverage` (also the last entry of the list)
+reports from that data and fails when it is missing. The top-level tests
+share one model per build, which the entries `top_build_nb` and
+`top_build_wb` compile into `build/models/top` before the tests that wait for
+them. The sweeps run as four parts each (`top_sweep.1` to `top_sweep.4`) and
+a combining entry that checks all their trials, and the mutants run as six
+parts and a combining entry `mutants`. A listed known failure
+(`dv/known_failures.txt`) is reported as XFAIL on the closing lines and does
+not fail the run.
+
+A new test is one line of `dv/testlist.txt`: a name and a command. A
+top-level test takes the form
+
+```
+top_NAME   after:top_build_nb python3 dv/top/run_top_tests.py NAME --build-dir $AQ_BUILD/top/NAME --jobs 1
+```
+
+with `top_build_wb` for a wideband test. It then runs on the shared model,
+and its simulations write their coverage data where `make coverage` reads
+it. A long test goes near the top of the list. A new test that fails is
+listed by its entry name in `dv/known_failures.txt` with the reason.
 
 Tools: Verilator 5.052, slang, Yosys with `read_slang`, SymbiYosys with Yices,
 Icarus Verilog, Python 3 with NumPy, GNU make, g++ and ccache.
@@ -97,12 +122,12 @@ Each figure names the test of `make test` that measured it.
 | Transform SQNR, 20,000 points, worst of 200 vectors | 86.74 dB | at least 70 dB | `transform_sqnr_20000` |
 | Cycles per 5,000-point transform | 5,374 | at most 6,000 | `transform_sqnr_5000` |
 | Cycles per 20,000-point transform | 26,150 | at most 27,500 | `transform_sqnr_20000` |
-| Worst transform span in the engine, narrowband and wideband | 5,374 and 26,150 | at most 6,000 and 27,500 | `top_nb_jobs`, `top_wb` |
-| Search cycles per code per block, narrowband, T = 1 / 8 / 9 / 16 / 17 | 245,219 / 240,311 / 241,799 / 240,712 / 243,645 | at most 280,000 | `top_nb_speed` |
-| Search cycles per code per block, narrowband, T = 64 | 265,102 | at most 280,000 | `top_nb_speed` |
-| Data and correlation transforms per job, narrowband T = 1, 8, 9, 16, 17, 64 and wideband T = 1, 4, 5, 15 | equal to the schedule in every job | schedule of `doc/sequencer.rst` | `top_nb_speed`, `top_wb`, `top_wb_t15` |
-| Peak-cell agreement with the float64 model, 200 scenarios at 40 dB-Hz, narrowband | 99.50 % | at least 99 % | `top_nb_sweep` |
-| Worst peak-to-floor ratio error in the same sweep | 0.0080 dB | at most 0.1 dB | `top_nb_sweep` |
+| Worst transform span in the engine, narrowband and wideband | 5,374 and 26,150 | at most 6,000 and 27,500 | `top_` entries of both builds |
+| Search cycles per code per block, narrowband, T = 1 / 8 / 9 / 16 / 17 | 245,219 / 240,311 / 241,799 / 240,712 / 243,645 | at most 280,000 | `top_speed` |
+| Search cycles per code per block, narrowband, T = 64 | 265,102 | at most 280,000 | `top_speed_long` |
+| Data and correlation transforms per job, narrowband T = 1, 8, 9, 16, 17, 64 and wideband T = 1, 4, 5, 15 | equal to the schedule in every job | schedule of `doc/sequencer.rst` | `top_speed`, `top_speed_long`, `top_wb_basic`, `top_wb_schedule`, `top_wb_t15` |
+| Peak-cell agreement with the float64 model, 200 scenarios at 40 dB-Hz, narrowband | 99.50 % | at least 99 % | `top_sweep` |
+| Worst peak-to-floor ratio error in the same sweep | 0.0080 dB | at most 0.1 dB | `top_sweep` |
 | Peak-cell agreement, 40 scenarios at 40 dB-Hz, wideband | 97.50 % (one miss) | at least 99 % | `top_wb_sweep` |
 | Bank-conflict freedom of every pass type, 8 x 25, 8 x 125, 32 x 25 | proved, k-induction | proof | `formal_transform` |
 | Ordered, exactly-once job records (job intake unit, abstract neighbours) | proved, k-induction | proof | `formal_sequencer` |
@@ -140,13 +165,13 @@ paths were then pipelined or duplicated, and the second run meets the clock.
 
 Each line is a failing test, a missed target or a feature not yet built.
 
-- `clip_reuse` (failing, listed in `dv/top/known_issues.txt`): no data
+- `top_clip_reuse` (failing, listed in `dv/known_failures.txt`): no data
   transform clips on full-scale constant input, and the bounds of the
   specification keep every first pass below the clip. The reuse of a clipped
   spectrum therefore cannot be exercised from the ports. The proof
   `formal_seq_saturated` checks only the sequencer's part, that a record
   carries SATURATED when the loop or detect flag was set.
-- `wb_sweep` (failing, listed in `dv/top/known_issues.txt`): the wideband sweep
+- `top_wb_sweep` (failing, listed in `dv/known_failures.txt`): the wideband sweep
   agrees with the model on 97.5 % of its 40 trials, below the 99 % target. The
   one miss is a noise peak 0.0003 dB below the model's peak in another cell,
   within the record tolerance. The 200-trial version (`wb_sweep_long`) is not
