@@ -1190,8 +1190,8 @@ def test_sweep(ctx, wideband=False, count=SWEEP_COUNT, name=None):
                 error = None
                 if record.floor and record.peak and result.floor > 0:
                     error = model.db_error(record.peak / record.floor, result.peak / result.floor)
-                trials_seen.append(dict(label=job.label, record=[record.peak_cell,
-                                                                 record.peak_index],
+                trials_seen.append(dict(label=job.label, record=[int(record.peak_cell),
+                                                                 int(record.peak_index)],
                                         model=[int(result.peak_cell), int(result.peak_index)],
                                         detected=bool(record.flags & model.FLAG_DETECT),
                                         error=None if error is None else float(error)))

@@ -185,6 +185,6 @@ Each line is a failing test, a missed target or a feature not yet built.
 - The valid, tag and shift pipelines of the four transform kernels
   (`aq_xf_r5`, `aq_xf_p8`, `aq_xf_p16`, `aq_xf_p2`) are written out in each
   kernel rather than shared in one module.
-- Coverage and mutants are measured on one 8-core machine. `make ci` took 70
-  minutes there, 36 of them in `coverage`, so a machine with two cores may
-  not finish it within two hours.
+- The run time of `make ci` with shared runs has not been measured on eight
+  cores. The requirement is about 30 minutes there and well inside
+  120 minutes on two cores.
