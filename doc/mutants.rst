@@ -30,19 +30,23 @@ committed before any run. Table 1 lists its columns.
    test        Test that must fail on the mutant
    ==========  ==============================================================
 
-1.1 Rows
---------
+1.1 Drawing
+-----------
 
-The rows were drawn for each unit from the code lines of its ``.sv`` files.
-Packages, bound checkers (``*_chk.sv``), generated tables and the ASAP7 RAM
-tiles were left out, and so were declarations, port lists and lines that only
-open or close a block. A line is control or datapath by the words of its
-identifiers (for example ``valid``, ``state`` and ``count`` against ``re``,
-``sum`` and ``data``). The lines of each unit and class were put in order by
-``shuf`` with a fixed random source, and the first lines that take an
-operator became rows. A new row is added by hand at the end of the table, with
-the next id, a code line of the unit, one operator of Table 2 and the test
-that must fail. Table 2 lists the operators.
+``python3 scripts/mutants_draw.py UNIT`` adds rows until the unit holds its
+share of control and datapath rows. The candidates are the code lines of the
+unit's ``.sv`` files. Packages, bound checkers (``*_chk.sv``), generated
+tables and the ASAP7 RAM tiles are left out, and so are declarations, port
+lists and lines that only open or close a block. A line is control or datapath
+by the words of its identifiers (for example ``valid``, ``state`` and
+``count`` against ``re``, ``sum`` and ``data``). A line with as many of one as
+of the other is not drawn.
+
+The lines of each unit and class are put in order once by ``shuf`` with a fixed
+random source, so the same sources give the same draw. The first lines in that
+order that take an operator become rows. The operator of a line is chosen from
+the operators that apply to it by a hash of its file, number and text. Table 2
+lists the operators.
 
 .. table:: Table 2. Operators
 
@@ -59,6 +63,12 @@ that must fail. Table 2 lists the operators.
    ``add_to_subtract``         First ``+`` becomes ``-``, datapath lines only
    ==========================  =================================================
 
+The test of a row comes from the unit's entry in ``UNITS`` of the draw
+script. A file can have its own test, other lines get the test of their
+class, and a line that names ``rst_n`` or sits under ``if (!rst_n)`` gets the
+unit's reset test. The test may be set by hand before the row's first run
+where the rule picks a test that does not reach the line.
+
 The test of a row names an entry of ``dv/testlist.txt``. A row of the
 transform or detect unit runs the entry ``transform_TEST`` or
 ``detect_TEST``, and any other row the entry ``TEST``, ``top_TEST`` or
@@ -70,7 +80,8 @@ that CI runs for that entry.
 
 Rows are only added. A row leaves the table only when its mutant does not
 build or its line is gone from the sources, and it then moves to
-``dv/mutants/removed.tsv`` with the reason. A row whose mutant survives keeps its line
+``dv/mutants/removed.tsv`` with the reason, so that a later draw skips its
+line. A row whose mutant survives keeps its line
 and gets a test that kills it, or is shown equivalent in
 ``dv/mutants/waivers.tsv``, which may hold at most two rows, each with a
 reason.
