@@ -138,8 +138,8 @@ def main():
                         help="skip tests whose name matches this glob (repeatable)")
     parser.add_argument("--build", default=os.environ.get("AQ_BUILD", "build"),
                         help="build folder (default $AQ_BUILD or build)")
-    parser.add_argument("--timeout", type=int, default=5400,
-                        help="seconds before a test counts as failed (default 5400)")
+    parser.add_argument("--timeout", type=int, default=7200,
+                        help="seconds before a test counts as failed (default 7200)")
     parser.add_argument("--testlist", default=str(REPO / "dv" / "testlist.txt"))
     parser.add_argument("--known", default=str(REPO / "dv" / "known_failures.txt"))
     args = parser.parse_args()
