@@ -5,6 +5,7 @@
 
 import argparse
 import hashlib
+import os
 import subprocess
 import sys
 import time
