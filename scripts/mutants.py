@@ -32,7 +32,7 @@ FAIL_LINE = r"(?m)^\s*(FAIL|KNOWN)\b|tests FAIL|: FAIL\b"
 NO_BUILD = (r"verilator failed|BuildError|missing sources|FAIL: build|FAIL: .* not found|"
             r"%Error: Exiting due to|%Error: Command Failed|DONE \(ERROR")
 TIMEOUT_LINE = r"exceeded the wall-clock limit|simulation exit timeout|wall-clock time-out"
-PROOF_DONE = r"DONE \("
+PROOF_PASS = r"DONE \(PASS"
 PROOF_FAIL = r"DONE \(FAIL"
 
 
@@ -142,9 +142,10 @@ def execute(command, tree, cache, log, timeout):
         status = "timeout"
     elif re.search(NO_BUILD, output):
         status = "no-build"
-    elif re.search(PROOF_DONE, output):
+    elif re.search(r"\bsby\b", command):
+        # A proof kills a mutant only with a counterexample, never with an undecided result
         status = "fail" if re.search(PROOF_FAIL, output) else (
-            "pass" if code == 0 else "undecided")
+            "pass" if code == 0 and re.search(PROOF_PASS, output) else "undecided")
     elif code != 0 or re.search(FAIL_LINE, output):
         status = "fail"
     else:
