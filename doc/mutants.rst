@@ -127,11 +127,11 @@ at most 4. Every build goes through one ccache folder,
 ``$AQ_BUILD/mutants/ccache``, so a mutant recompiles only the C++ files that
 its change touches.
 
-In ``make ci`` the rows run as six parts, ``mutants.1`` to ``mutants.6``
-(``scripts/mutants.py run --part K/6``), which the test runner spreads over
+In ``make ci`` the rows run as ten parts, ``mutants.1`` to ``mutants.10``
+(``scripts/mutants.py run --part K/10``), which the test runner spreads over
 the cores. A part takes whole tests, so each baseline runs once, and the parts
 are balanced by their number of rows and baselines. The entry ``mutants``
-(``scripts/mutants.py report --parts 6``) then gives the verdict over the
+(``scripts/mutants.py report --parts 10``) then gives the verdict over the
 results of all parts.
 
 Most tests are those of the unit runners. Table 4 lists the other tests that

@@ -92,7 +92,7 @@ reports from that data and fails when it is missing. The top-level tests
 share one model per build, which the entries `top_build_nb` and
 `top_build_wb` compile into `build/models/top` before the tests that wait for
 them. The sweeps run as four parts each (`top_sweep.1` to `top_sweep.4`) and
-a combining entry that checks all their trials, and the mutants run as six
+a combining entry that checks all their trials, and the mutants run as ten
 parts and a combining entry `mutants`. A listed known failure
 (`dv/known_failures.txt`) is reported as XFAIL on the closing lines and does
 not fail the run.
