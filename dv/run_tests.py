@@ -9,6 +9,7 @@ import fnmatch
 import os
 import re
 import shutil
+import signal
 import subprocess
 import sys
 import threading
@@ -89,22 +90,33 @@ def run_one(name, command, log_path, environment, timeout):
     # Coverage data of an earlier run of this test must not survive a failed run
     shutil.rmtree(environment["AQ_COVERAGE_DIR"], ignore_errors=True)
     started = time.monotonic()
+    expired = threading.Event()
     with open(log_path, "w") as log:
         log.write("$ %s\n" % command)
         log.flush()
-        try:
-            process = subprocess.run(["bash", "-c", command], cwd=REPO, env=environment,
-                                     stdin=subprocess.DEVNULL, stdout=log,
-                                     stderr=subprocess.STDOUT, timeout=timeout)
-            code = process.returncode
-            note = "" if code == 0 else "exit %d" % code
-        except subprocess.TimeoutExpired:
-            code = None
-            note = "timed out after %d s" % timeout
+        process = subprocess.Popen(["bash", "-c", command], cwd=REPO, env=environment,
+                                   stdin=subprocess.DEVNULL, stdout=log,
+                                   stderr=subprocess.STDOUT, start_new_session=True)
+
+        def expire():
+            expired.set()
+            os.killpg(process.pid, signal.SIGKILL)
+
+        timer = threading.Timer(timeout, expire)
+        timer.start()
+
+        # wait4 gives the processor time of the test and of every process it waited for
+        _, status, usage = os.wait4(process.pid, 0)
+        timer.cancel()
+        process.returncode = code = os.waitstatus_to_exitcode(status)
+    note = "" if code == 0 else "exit %d" % code
+    if expired.is_set():
+        code, note = None, "timed out after %d s" % timeout
     elapsed = time.monotonic() - started
+    cpu = usage.ru_utime + usage.ru_stime
     text = log_path.read_text(errors="replace").splitlines()
     figures = [line.strip() for line in text if line.strip().startswith(FIGURE_PREFIX)]
-    return name, code == 0, note, elapsed, figures, text[-TAIL_LINES:]
+    return name, code == 0, note, elapsed, cpu, figures, text[-TAIL_LINES:]
 
 
 def failure_lines(log_path, most=12):
@@ -177,6 +189,7 @@ def main():
     pending = list(chosen)
     running = {}
     started = time.monotonic()
+    cpu_total = 0.0
     with concurrent.futures.ThreadPoolExecutor(max_workers=max(args.jobs, 1)) as pool:
         while pending or running:
             for name in list(pending):
@@ -197,7 +210,8 @@ def main():
                                               return_when=concurrent.futures.FIRST_COMPLETED)
             for future in done:
                 del running[future]
-                name, passed, note, elapsed, figures, tail = future.result()
+                name, passed, note, elapsed, cpu, figures, tail = future.result()
+                cpu_total += cpu
                 if name in known:
                     status = "XPASS" if passed else "XFAIL"
                 else:
@@ -205,7 +219,7 @@ def main():
                 with lock:
                     results[name] = status
                     record_results(results_path, {name: (status, "%.1f" % elapsed)})
-                line = "%-5s %-28s %7.1f s" % (status, name, elapsed)
+                line = "%-5s %-28s %7.1f s  cpu %7.1f s" % (status, name, elapsed, cpu)
                 if note:
                     line += "  (%s)" % note
                 if status == "XFAIL":
@@ -229,7 +243,8 @@ def main():
     xfailed = sorted(name for name, status in results.items() if status == "XFAIL")
     xpassed = sorted(name for name, status in results.items() if status == "XPASS")
 
-    print("wall time %.0f s with %d jobs" % (time.monotonic() - started, args.jobs))
+    print("wall time %.0f s with %d jobs, processor time of the tests %.0f s" % (
+        time.monotonic() - started, args.jobs, cpu_total))
     if xpassed:
         print("XPASS %d (now passing, remove from %s): %s" % (
             len(xpassed), os.path.relpath(known_path, REPO), ", ".join(xpassed)))
