@@ -270,6 +270,11 @@ would be above 127, it is held at 127, the mantissas are clipped to
 2^32 - 1 and the saturation flag is set. The high case needs a transform
 exponent above 57 and the low case one below -56.
 
+A job that is finished before the last block of any cell, as an aborted job
+can be, has no values. Its result has ``zero_power`` set and every other
+output zero except ``saturated``, so its peak index and second index are
+both 0.
+
 3.6 Saturation
 --------------
 

@@ -233,6 +233,10 @@ module aq_detect_chk
     result_valid && zero_power |-> peak_mant == '0 && second_mant == '0 && floor_mant == '0 &&
         !detected && power_exp == '0);
 
+  no_cell_result :
+  assert property (@(posedge clk) disable iff (!rst_n) result_valid && last_contexts == '0 |->
+    zero_power && peak_index == '0 && peak_cell == '0 && second_index == '0);
+
   detect_needs_floor :
   assert property (@(posedge clk) disable iff (!rst_n)
     result_valid && detected |-> floor_mant != '0);
@@ -249,7 +253,8 @@ module aq_detect_chk
   endfunction
 
   second_outside_exclusion :
-  assert property (@(posedge clk) disable iff (!rst_n) result_valid |-> circular_distance(
+  assert property (@(posedge clk) disable iff (!rst_n)
+    result_valid && last_contexts != '0 |-> circular_distance(
       int'(peak_index), int'(second_index)
   ) > EXCLUSION);
 
