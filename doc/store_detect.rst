@@ -351,6 +351,7 @@ sizes run a random job, a peak at index N - 1 and a full window.
    Exponent held high and low            power_exp 127 with saturation, and -128
    Ratio at the threshold                Detection just below and at the ratio
    Abandoned jobs, back to back          Next job correct
+   Finished with no cell                 zero_power, zero outputs and indexes
    Reset in mid-stream                   Ready in the first clock after it, next job correct
    ====================================  ====================================================
 

@@ -433,6 +433,21 @@ def abandon_pair(build, rng, finish_delay):
     return [abandoned, follow]
 
 
+def no_cell_jobs(build, rng):
+    """Jobs finished before any cell's last block, as after an early abort."""
+    expect = dict(zero_power=1, peak_mant=0, peak_index=0, peak_cell=0, second_mant=0,
+                  second_index=0, floor_mant=0, detected=0, power_exp=0)
+    empty = Job("finished with no transform", 256, [], expect=expect)
+    other_re, other_im = noise(rng, build.points, 2.0 ** 16)
+    other = ref.Transform(0, 0, False, False, other_re, other_im, 3, True)
+    block_re, block_im = noise(rng, build.points, 2.0 ** 16)
+    block = ref.Transform(4, 0, True, False, block_re, block_im, 2, True)
+    partial = Job("finished inside the first cell", 256,
+                  [Item(other, kind=0, seed=11), Item(block, seed=12)],
+                  expect=dict(expect, saturated=1))
+    return [empty, partial]
+
+
 def reset_pair(build, rng):
     """A reset in the middle of a job, then a job started in the first cycle after it."""
     cut = random_job(build, rng, "reset in mid-stream", blocks=2, foreign=0.0)
@@ -483,6 +498,7 @@ def scenarios(build, name, seed):
     jobs.append(fast)
     if not build.wideband:
         jobs.append(saturation_job(build, rng))
+    jobs += no_cell_jobs(build, rng)
     return jobs
 
 
