@@ -413,7 +413,7 @@ the sweep fell in the state aimed at.
                                                narrowband samples are never zero)
    Abort with no job                           abort, abort_states, wb_abort_states
    Abort in the descriptor and chip fetch      abort_states, wb_abort_states
-   Abort in the code and data transforms       abort_early (failing, section 9)
+   Abort in the code and data transforms       abort_early
    Abort in a correlation transform            abort, abort_states, wb_abort_states
    Abort after the last correlation, in the    abort, abort_states
    result and in the record write
@@ -533,11 +533,6 @@ leaves a choice. They are avoided by the stimulus where possible.
   every pass is scaled by its growth bound. If no data transform clips in
   ``clip_reuse``, the test fails, because the reuse of a clipped spectrum is
   then not exercised.
-* The test ``abort_early`` fails. A job aborted in its code transform, or in
-  its first data transform, stops the simulation on the assertion
-  ``second_outside_exclusion`` of the detect checker, so its ABORTED record
-  is not checked. The specification requires detect to be finished for an
-  aborted job and gives no exemption for a job with no correlation.
 * Constant input gives a nonzero grid, so its record has no ZERO_POWER flag.
   Only all-zero wideband input gives ZERO_POWER, because narrowband samples
   are never zero.

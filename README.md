@@ -151,12 +151,6 @@ Each line is a failing test, a missed target or a feature not yet built.
   one miss is a noise peak 0.0003 dB below the model's peak in another cell,
   within the record tolerance. The 200-trial version (`wb_sweep_long`) is not
   part of `make ci` and has not completed a run.
-- `abort_early` (failing, listed in `dv/top/known_issues.txt`): a job aborted
-  while its code transform runs stops the simulation on the assertion
-  `second_outside_exclusion` of `aq_detect_chk`. The abort is taken and detect
-  is finished for a job that ran no correlation transform. A job aborted in
-  its first data transform, run alone, stops on the same assertion. The
-  ABORTED records of these jobs are therefore not checked.
 - Timing is met before placement only. The repository has no layout target,
   place and route and gate-level simulation have not been run, and the setup
   margin of 28.4 ps leaves little room for wire loads.
