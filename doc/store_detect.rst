@@ -270,6 +270,11 @@ would be above 127, it is held at 127, the mantissas are clipped to
 2^32 - 1 and the saturation flag is set. The high case needs a transform
 exponent above 57 and the low case one below -56.
 
+A job that is finished before the last block of any cell, as an aborted job
+can be, has no values. Its result has ``zero_power`` set and every other
+output zero except ``saturated``, so its peak index and second index are
+both 0.
+
 3.6 Saturation
 --------------
 
@@ -346,6 +351,7 @@ sizes run a random job, a peak at index N - 1 and a full window.
    Exponent held high and low            power_exp 127 with saturation, and -128
    Ratio at the threshold                Detection just below and at the ratio
    Abandoned jobs, back to back          Next job correct
+   Finished with no cell                 zero_power, zero outputs and indexes
    Reset in mid-stream                   Ready in the first clock after it, next job correct
    ====================================  ====================================================
 
