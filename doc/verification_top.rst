@@ -85,8 +85,9 @@ The transform monitor checks each transform against the transform contract:
 a start only while ``ready``, exactly N/5 input beats in index order after the
 start, exactly N/5 output beats with each index once, ``done`` in the clock
 after the last output beat, and ``out_exp`` unchanged from the first output
-beat to ``done``. It also logs the clock of each transform's first input beat
-and last output beat.
+beat to ``done``. It also logs the clock of each transform's start, first
+input beat, last output beat and ``done``, and the clock at which a transform
+still open at a reset is abandoned.
 
 2. Reference model
 ==================

@@ -67,7 +67,8 @@ module aq_tb_xf_monitor
   always @(posedge clk) begin
     if (!rst_n) begin
       if (in_open || open_seq.size() > 0) begin
-        foreach (open_seq[q]) emit(TAG_ABANDON, open_seq[q], 0, 0, 0, 0, 0, 0, 0, 0, 0, 0, 0);
+        foreach (open_seq[q])
+        emit(TAG_ABANDON, open_seq[q], cycle[31:0], cycle[63:32], 0, 0, 0, 0, 0, 0, 0, 0, 0);
         note($sformatf("XFRESET %0d %0d", cycle, open_seq.size()));
       end
       open_seq.delete();
