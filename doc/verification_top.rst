@@ -114,7 +114,7 @@ phase and a Doppler frequency peaks at that phase and in the expected cell
 0 samples at +10,250 Hz in cell 41), a replica correlated with itself gives
 N^4, and record and descriptor layouts survive a round trip. These checks run
 as the test ``model``, together with a test of the transform checker on an
-exact and a corrupted dump.
+exact and a corrupted dump and on two abandoned transforms.
 
 The expected record of a job follows from its descriptor and the interface
 specification. Table 3 gives the expected status of each case.

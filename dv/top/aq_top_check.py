@@ -107,6 +107,9 @@ class Candidates:
                 return names[k]
         return None
 
+    def knows_size(self, size):
+        return any(len(v) == size for v in self.vectors)
+
 
 def _cycle(low, high):
     return (int(low) & 0xFFFFFFFF) | ((int(high) & 0xFFFFFFFF) << 32)
@@ -125,6 +128,12 @@ class TransformReport:
         self.cycles = []
         self.spans = {}
         self.sequence = []
+        self.timeline = []
+
+    def windows(self, kind):
+        # Start and end cycles of the finished or abandoned transforms of one kind
+        return [(start, end) for _, start, end, found in self.timeline
+                if found == kind and end is not None]
 
     def summary(self):
         parts = []
@@ -149,8 +158,9 @@ def check_transforms(path, candidates):
     dones = {int(r[1]): r for r in rows[tags == TAG_DONE]}
     ins = _group(rows[tags == TAG_IN])
     outs = _group(rows[tags == TAG_OUT])
-    abandoned = set(int(s) for s in rows[tags == TAG_ABANDON][:, 1])
+    abandoned = {int(r[1]): r for r in rows[tags == TAG_ABANDON]}
     report.abandoned = len(abandoned)
+    found = {}
 
     for seq in sorted(dones):
         if seq in abandoned or seq not in starts:
@@ -193,11 +203,30 @@ def check_transforms(path, candidates):
             span = last_out - first_in + 1
             report.spans[kind] = max(report.spans.get(kind, 0), span)
         report.sequence.append((seq, kind, label))
+        found[seq] = kind
         if done[5]:
             report.saturated.append((seq, kind))
         if not quality >= XF_SQNR_MIN_DB:
             report.failures.append("transform %d (%s, %d points) SQNR %.1f dB below %.0f dB" % (
                 seq, kind, 5 * count, quality, XF_SQNR_MIN_DB))
+
+    # Abandoned transforms are named only when their input is complete
+    for seq in sorted(abandoned):
+        in_rows = ins.get(seq)
+        if in_rows is None or candidates is None:
+            continue
+        x = _assemble(in_rows, len(in_rows))
+        if candidates.knows_size(len(x)):
+            label = candidates.classify(x)
+            found[seq] = "correlation" if label is None else label.split(":")[0]
+
+    # Start and end cycles of every transform
+    for seq in sorted(starts):
+        start = _cycle(starts[seq][2], starts[seq][3])
+        end = dones.get(seq, abandoned.get(seq))
+        if end is not None:
+            end = _cycle(end[2], end[3])
+        report.timeline.append((seq, start, end, found.get(seq)))
     return report
 
 
@@ -317,17 +346,23 @@ def parse_stdout(text):
 # Dump writer, for the checker's own test
 # -----------------------------------------------------------------------------
 def write_dump(path, transforms):
-    # transforms: (in_exp, x, out_exp, spectrum, saturated, span) with integer I and Q
+    # transforms: (in_exp, x, out_exp, spectrum, saturated, span) with integer I and Q, and
+    # out_exp None for a transform abandoned after its input
     rows = []
     for seq, (in_exp, x, out_exp, spectrum, saturated, span) in enumerate(transforms):
         count = len(x) // 5
         first_in = 1000 + 10000 * seq
-        rows.append([TAG_START, seq, 0, 0, 0, in_exp] + [0] * 7)
+        rows.append([TAG_START, seq, first_in - 1, 0, 0, in_exp] + [0] * 7)
         for kind, values in ((TAG_IN, x), (TAG_OUT, spectrum)):
+            if values is None:
+                continue
             for index in range(count):
                 lanes = [values[index + lane * count] for lane in range(5)]
                 rows.append([kind, seq, index] + [int(np.real(v)) for v in lanes]
                             + [int(np.imag(v)) for v in lanes])
-        rows.append([TAG_DONE, seq, 5000, 0, out_exp, int(saturated), count, count, out_exp,
-                     first_in, 0, first_in + span - 1, 0])
+        if out_exp is None:
+            rows.append([TAG_ABANDON, seq, first_in + span, 0] + [0] * 9)
+        else:
+            rows.append([TAG_DONE, seq, first_in + span, 0, out_exp, int(saturated), count,
+                         count, out_exp, first_in, 0, first_in + span - 1, 0])
     np.array(rows, dtype=np.int64).astype("<i4").tofile(path)

@@ -924,6 +924,8 @@ def check_checker(ctx, outcome):
     broken = np.rint(np.fft.fft(noise_input) / 2 ** 4)
     broken[17] += 2 ** 24
     transforms.append((0, noise_input, 4, broken, 1, 6001))
+    transforms.append((-2, code_input, None, None, 0, 3000))
+    transforms.append((-2, code_input[:build.points // 2], None, None, 0, 2000))
     path = ctx.root / "checker_dump.bin"
     check.write_dump(path, transforms)
     candidates = check.Candidates()
@@ -947,6 +949,15 @@ def check_checker(ctx, outcome):
     labels = [label for _, _, label in report.sequence]
     if labels[:2] != ["code:2", "data:0:1:%08x" % centre]:
         outcome.fail("checker transform labels %s" % labels)
+
+    # Start and end of each transform, the abandoned ones named from a complete input only
+    kinds = ["code", "data", "correlation", "correlation", "code", None]
+    ends = [5000, 6000, 5999, 6001, 3000, 2000]
+    timeline = [(k, 999 + 10000 * k, 1000 + 10000 * k + ends[k], kinds[k]) for k in range(6)]
+    if report.abandoned != 2 or report.timeline != timeline:
+        outcome.fail("checker timeline %s, %d abandoned" % (report.timeline, report.abandoned))
+    if report.windows("code") != [(999, 6000), (40999, 44000)]:
+        outcome.fail("checker code windows %s" % report.windows("code"))
     path.unlink()
 
 
