@@ -397,7 +397,9 @@ The tests ``abort_states``, ``wb_abort_states``, ``abort_early``,
 Table 8 gives the test that creates each scenario of the cover points. A
 scenario timed from the ports by a sweep is checked after the run against
 the logged reads, writes and transforms, and the test fails if no abort of
-the sweep fell in the state aimed at.
+the sweep fell in the state aimed at. An abort aimed at a transform must be
+written between the start of a transform of the kind aimed at and its done
+or abandon, as recorded by the transform monitor, or the test fails.
 
 .. table:: Table 8. Scenarios and tests
 

@@ -134,6 +134,22 @@ def inside(entry, windows):
     return any(low <= entry["start"] and entry["end"] <= high for low, high in windows)
 
 
+def check_in_transform(case, outcome, entry, kind):
+    # The abort write must fall between the start and the end of a transform of this kind
+    if case.transforms is None:
+        outcome.fail("abort '%s': no transform report to place it in" % entry["label"])
+        return
+    windows = case.transforms.windows(kind)
+    hits = [w for w in windows if inside(entry, [w])]
+    if hits:
+        outcome.note("abort '%s' inside the %s transform of cycles %d to %d" % (
+            entry["label"], kind, hits[0][0], hits[0][1]))
+    else:
+        outcome.fail("abort '%s' written between cycles %s and %s, inside none of %d %s "
+                     "transforms" % (entry["label"], entry.get("start"), entry.get("end"),
+                                     len(windows), kind))
+
+
 # -----------------------------------------------------------------------------
 # Abort in each sequencer state, the descriptor queue full
 # -----------------------------------------------------------------------------
@@ -221,6 +237,7 @@ def finish_abort_states(base, case, outcome, aborts, first, codes, queue, queue_
     for job in host.jobs:
         case.expect(job)
     case.check_records(outcome)
+    check_in_transform(case, outcome, aborts.entries[4], "correlation")
 
     # The swept aborts must have met the fetches they were aimed at
     desc_windows = fetch_windows(case, base.DESC_RING, base.DESC_RING + 32 * 8)
@@ -320,6 +337,8 @@ def test_abort_early(base, ctx):
         return outcome
     if aborts.resolve(case, outcome):
         case.check_records(outcome)
+        check_in_transform(case, outcome, aborts.entries[0], "code")
+        check_in_transform(case, outcome, aborts.entries[1], "data")
     return outcome
 
 
