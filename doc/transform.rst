@@ -55,6 +55,7 @@ Table 1 lists the modules.
    aq_xf_p8              8-point Winograd module (narrowband)
    aq_xf_p16, aq_xf_p2   Split-radix 16-point module and twiddled radix-2 pair
                          (wideband)
+   aq_xf_kernel_pipe     Valid, tag and shift pipelines of a kernel
    ====================  ==============================================================
 
 The kernels round once at their output, with convergent rounding, clip to

@@ -27,6 +27,7 @@ rtl/transform/aq_xf_round.sv
 rtl/transform/aq_xf_mul.sv
 rtl/transform/aq_xf_cmul.sv
 rtl/transform/aq_xf_delay.sv
+rtl/transform/aq_xf_kernel_pipe.sv
 rtl/transform/aq_xf_twiddle_rom.sv
 rtl/transform/aq_xf_wino5.sv
 rtl/transform/aq_xf_wino8.sv

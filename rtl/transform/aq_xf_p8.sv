@@ -28,7 +28,6 @@ module aq_xf_p8 #(
   localparam int ROUND_LATENCY = 2;
   localparam int LATENCY = 1 + WINO_LATENCY + ROUND_LATENCY;
 
-  logic [LATENCY-1:0] valid_pipe;
   logic signed [SHIFT_W-1:0] round_shift;
 
   logic [7:0][DATA_W-1:0] x_re;
@@ -41,32 +40,19 @@ module aq_xf_p8 #(
   // ---------------------------------------------------------------------------
   // Valid, tag and shift
   // ---------------------------------------------------------------------------
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      valid_pipe <= '0;
-    end else begin
-      valid_pipe <= {valid_pipe[LATENCY-2:0], in_valid};
-    end
-  end
-
-  assign out_valid = valid_pipe[LATENCY-1];
-
-  aq_xf_delay #(
-      .WIDTH(TAG_W),
-      .DEPTH(LATENCY)
-  ) u_tag_delay (
-      .clk     (clk),
-      .in_data (in_tag),
-      .out_data(out_tag)
-  );
-
-  aq_xf_delay #(
-      .WIDTH(SHIFT_W),
-      .DEPTH(LATENCY - ROUND_LATENCY)
-  ) u_shift_delay (
-      .clk     (clk),
-      .in_data (in_shift),
-      .out_data(round_shift)
+  aq_xf_kernel_pipe #(
+      .TAG_W        (TAG_W),
+      .LATENCY      (LATENCY),
+      .SHIFT_LATENCY(LATENCY - ROUND_LATENCY)
+  ) u_pipe (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .in_valid (in_valid),
+      .in_tag   (in_tag),
+      .in_shift (in_shift),
+      .out_valid(out_valid),
+      .out_tag  (out_tag),
+      .out_shift(round_shift)
   );
 
   // ---------------------------------------------------------------------------

@@ -15,6 +15,7 @@ RTL := \
 	$(ROOT)/rtl/lint/aq_lint.vlt \
 	$(ROOT)/rtl/pkg/aq_pkg.sv \
 	$(ROOT)/rtl/transform/aq_xf_delay.sv \
+	$(ROOT)/rtl/transform/aq_xf_kernel_pipe.sv \
 	$(ROOT)/rtl/transform/aq_xf_mul.sv \
 	$(ROOT)/rtl/transform/aq_xf_round.sv \
 	$(ROOT)/rtl/transform/aq_xf_cmul.sv \
