@@ -58,6 +58,18 @@ bank j at the beat's index, in any index order. Each 20-bit component v is
 stored as round(v / 16) with round half to even. Only the largest positive
 values can round to 2^15, and they are clipped to 2^15 - 1.
 
+A component clips from v = 2^19 - 8 = 524,280 upwards, and a transform that
+follows the growth bounds of the transform specification never gives such a
+value. Its last pass is the radix-5 pass on digit 0, whose inputs are at most
+2^b in each part. Each output part is a sum of five such inputs turned by
+roots of unity, so it is at most 5 sqrt(2) x 2^b before the pass shift
+s = 3 + b - 19. After the shift it is at most 5 sqrt(2) x 2^16 = 463,411,
+which is 60,869 below the clip. The kernel's own error is far smaller, below
+4,000 LSB even at the largest left shift of 16, because its intermediate
+rounding stays below 0.06 LSB of the unshifted result. A clipped write
+therefore cannot be made from the ports of the engine, and the saturation
+bits of the store are tested at its own ports (section 4).
+
 At ``xf.done`` the exponent out_exp + 4 is stored with the saturation bit,
 which is the OR of ``xf.done_sat``, any clip of the conversion and an exponent
 above 127 (the exponent is then held at 127). A data spectrum is then scanned
@@ -365,19 +377,48 @@ float64 search over the jobs compared.
    xf.done to ctl.ready, at most    20 clocks      15 clocks      20 clocks     15 clocks
    ===============================  =============  =============  ============  ============
 
-The spectrum store has no testbench of its own. The top-level tests exercise
-it, and section 5 gives their figures for the store. Section 3.8 gives the
-timing of detect.
+The saturation bits of the spectrum store have a testbench of their own,
+``dv/store/tb_aq_store_sat.sv``, because a clipped write cannot be made from
+the ports of the engine (section 2.2). It drives ``aq_spectrum_store`` at its
+ports in the narrowband and the wideband build at the reduced size 25 (8 x 25
+and 32 x 25 points), with aq_spectrum_store_chk compiled in and a cycle
+watchdog. At every ``read_start`` it compares ``read_sat`` and ``src_exp`` with
+a model written from sections 2.2 to 2.4, which rounds and clips every
+component, keeps the saturation bit and exponent of every slot and of the code
+spectrum, and forms the pair tops from the stored values. Table 8 lists the
+writes and reads. Every outcome in the table must be reached, or the test
+fails. It runs as ``store_saturation`` in ``dv/testlist.txt`` on two seeds.
+
+.. table:: Table 8. Store saturation scenarios
+
+   ========================================  ==============================================
+   Scenario                                  Check
+   ========================================  ==============================================
+   One component at 524,280 to 524,287       read_sat at every later read of the slot
+   Components at 524,279 and -2^19           No saturation
+   ``done_sat`` with the write               read_sat at every later read of the slot
+   out_exp above 123                         Exponent held at 127, read_sat
+   Random out_exp, -128 to 127               src_exp held, read_sat when out of range
+   Clean write over a saturated slot         read_sat clear again
+   Saturated code spectrum                   read_sat for every slot until a clean one
+   ``xf.done`` with ``done_sat``, no write   Nothing changes
+   read_slot of S or above (wideband)        read_sat set, src_exp 0
+   300 random writes, reads and completions  As above, at random shifts
+   ========================================  ==============================================
+
+The other functions of the store are exercised by the top-level tests, and
+section 5 gives their figures for the store. Section 3.8 gives the timing of
+detect.
 
 5. Spectrum store figures
 =========================
 
-Table 8 gives the worst SQNR of the correlation transforms, measured by the
+Table 9 gives the worst SQNR of the correlation transforms, measured by the
 top-level testbench against NumPy on the transform's own input. The limit of
 that check is 50 dB. The constant inputs are the cases that need the pair
 tops of section 2.4.
 
-.. table:: Table 8. Correlation transform SQNR, worst over the test
+.. table:: Table 9. Correlation transform SQNR, worst over the test
 
    ==================================  ============  ==================
    Test                                SQNR          Make target

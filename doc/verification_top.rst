@@ -432,7 +432,9 @@ leaves a choice. They are avoided by the stimulus where possible.
 * Inputs that follow the front-end format cannot make a transform clip when
   every pass is scaled by its growth bound. If no data transform clips in
   ``clip_reuse``, the test fails, because the reuse of a clipped spectrum is
-  then not exercised.
+  then not exercised. The bound that keeps the clip of the spectrum store out
+  of reach is given in the store specification, and the saturation bits of
+  the store are tested at its own ports by ``store_saturation``.
 * Constant input gives a nonzero grid, so its record has no ZERO_POWER flag.
   Only all-zero wideband input gives ZERO_POWER, because narrowband samples
   are never zero.

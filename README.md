@@ -144,8 +144,12 @@ Each line is a failing test, a missed target or a feature not yet built.
   transform clips on full-scale constant input, and the bounds of the
   specification keep every first pass below the clip. The reuse of a clipped
   spectrum therefore cannot be exercised from the ports. The proof
-  `formal_seq_saturated` checks only the sequencer's part, that a record
-  carries SATURATED when the loop or detect flag was set.
+  `formal_seq_saturated` checks the sequencer's part, that a record carries
+  SATURATED when the loop or detect flag was set, and the testbench
+  `store_saturation` checks the store's part at its own ports, that a clipped
+  write sets the slot's bit, every later read of the slot gives `read_sat`,
+  and a clean write of the slot clears it. No test joins the two parts with a
+  clipped spectrum at the top level, and the store's part has no proof.
 - `wb_sweep` (failing, listed in `dv/top/known_issues.txt`): the wideband sweep
   agrees with the model on 97.5 % of its 40 trials, below the 99 % target. The
   one miss is a noise peak 0.0003 dB below the model's peak in another cell,
@@ -157,9 +161,6 @@ Each line is a failing test, a missed target or a feature not yet built.
 - The specification allows a stored spectrum to make its block available after
   the block has left the snapshot ring. The sequencer reuses stored spectra
   that way only when 2T <= S.
-- The valid, tag and shift pipelines of the four transform kernels
-  (`aq_xf_r5`, `aq_xf_p8`, `aq_xf_p16`, `aq_xf_p2`) are written out in each
-  kernel rather than shared in one module.
 - Coverage and mutants are measured on one 8-core machine. `make ci` took 70
   minutes there, 36 of them in `coverage`, so a machine with two cores may
   not finish it within two hours.
