@@ -190,10 +190,10 @@ jobs. All 30 rows were killed, and none is waived.
    2   Transform  control   increment_to_decrement  aq_xf_walk.sv:133                    reduced         killed
    3   Transform  control   stuck_at_zero           aq_xf_bank_xbar.sv:125               reduced         killed
    4   Transform  control   invert_condition        aq_xf_compute.sv:215                 reset           killed
-   5   Transform  datapath  stuck_at_zero           aq_xf_p16.sv:337                     reduced         killed
-   6   Transform  datapath  add_to_subtract         aq_xf_p16.sv:199                     reduced         killed
-   7   Transform  datapath  stuck_at_zero           aq_xf_r5.sv:182                      corners         killed
-   8   Transform  datapath  widen_compare           aq_xf_r5.sv:146                      corners         killed
+   5   Transform  datapath  stuck_at_zero           aq_xf_p16.sv:327                     reduced         killed
+   6   Transform  datapath  add_to_subtract         aq_xf_p16.sv:187                     reduced         killed
+   7   Transform  datapath  stuck_at_zero           aq_xf_r5.sv:168                      corners         killed
+   8   Transform  datapath  widen_compare           aq_xf_r5.sv:132                      corners         killed
    9   Sequencer  control   stuck_at_zero           aq_seq_loop.sv:248                   back_to_back    killed
    10  Sequencer  control   stuck_at_zero           aq_seq_slots.sv:224                  disparate       killed
    12  Sequencer  datapath  stuck_at_zero           aq_seq_job.sv:464                    seq_saturated   killed
