@@ -241,7 +241,8 @@ module aq_spectrum_store
   logic                       source_sat;
 
   // The tables are indexed directly, so they map to balanced multiplexers,
-  // and the shift indexes a 32-entry view by its own bits.
+  // and the shift indexes a 32-entry view by its own bits. The bits are cast
+  // to unsigned, because a negative signed index falls outside the view.
   localparam int VIEW = 1 << BIN_SHIFT_W;
 
   logic                               slot_in_range;
@@ -261,15 +262,15 @@ module aq_spectrum_store
     exp_view    = '0;
     sat_view    = '0;
     for (int shift = 0; shift < SHIFTS; shift++) begin
-      amount_view[BIN_SHIFT_W'(shift-MAX_BIN_SHIFT)] = slot_amounts[shift];
-      exp_view[BIN_SHIFT_W'(shift-MAX_BIN_SHIFT)]    = slot_exps[shift];
-      sat_view[BIN_SHIFT_W'(shift-MAX_BIN_SHIFT)]    = slot_sats[shift];
+      amount_view[unsigned'(BIN_SHIFT_W'(shift-MAX_BIN_SHIFT))] = slot_amounts[shift];
+      exp_view[unsigned'(BIN_SHIFT_W'(shift-MAX_BIN_SHIFT))]    = slot_exps[shift];
+      sat_view[unsigned'(BIN_SHIFT_W'(shift-MAX_BIN_SHIFT))]    = slot_sats[shift];
     end
   end
 
-  assign source_amount = amount_view[cmd.read_shift];
-  assign source_exp    = slot_in_range ? exp_view[cmd.read_shift] : '0;
-  assign source_sat    = !slot_in_range || sat_view[cmd.read_shift];
+  assign source_amount = amount_view[unsigned'(cmd.read_shift)];
+  assign source_exp    = slot_in_range ? exp_view[unsigned'(cmd.read_shift)] : '0;
+  assign source_sat    = !slot_in_range || sat_view[unsigned'(cmd.read_shift)];
 
   assign cmd.src_shift = FIRST_PASS_SHIFT;
   assign cmd.src_exp   = source_exp;
