@@ -406,6 +406,34 @@ fails. It runs as ``store_saturation`` in ``dv/testlist.txt`` on two seeds.
    300 random writes, reads and completions  As above, at random shifts
    ========================================  ==============================================
 
+The same rule is proved by k-induction (SymbiYosys with yices, depth 4) at
+8 x 25 and 32 x 25 points, as ``formal_store_saturated`` in
+``dv/testlist.txt``. The proof reads the store through the Yosys slang front
+end, binds ``dv/formal/store/aq_store_sat_prove.sv`` into it and replaces the
+RAMs by ones with free read data, so it holds for any stored values. All
+ports are free apart from the rules of Table 9.
+
+.. table:: Table 9. Assumptions of the store saturation proof
+
+   ==============================  ==============================================
+   Input                           Rule
+   ==============================  ==============================================
+   ``arm``, ``read_start``         Only while ``ready``, never together
+   ``arm_slot`` of a data write    Below S
+   ``read_shift``                  -10 to +10
+   ``out_exp`` with ``xf.done``    -40 to +40
+   ==============================  ==============================================
+
+With the exponents so limited, no exponent leaves its range, and the proof
+asserts that ``read_sat`` at every ``read_start`` of a written slot equals the
+saturation bit of the slot's last write OR that of the code spectrum, as given
+by a model of section 2.2 that finds clips from the ``wr_lane`` values
+themselves. A ``read_slot`` of S or above must give ``read_sat``. Exponents
+out of range are left to the testbench. No cover shows that the proof reaches
+a read of a clipped slot, because such a trace is about 125 clocks long and
+the solver had not reached it after 49 steps in three minutes. The testbench
+reaches those reads.
+
 The other functions of the store are exercised by the top-level tests, and
 section 5 gives their figures for the store. Section 3.8 gives the timing of
 detect.
@@ -413,12 +441,12 @@ detect.
 5. Spectrum store figures
 =========================
 
-Table 9 gives the worst SQNR of the correlation transforms, measured by the
+Table 10 gives the worst SQNR of the correlation transforms, measured by the
 top-level testbench against NumPy on the transform's own input. The limit of
 that check is 50 dB. The constant inputs are the cases that need the pair
 tops of section 2.4.
 
-.. table:: Table 9. Correlation transform SQNR, worst over the test
+.. table:: Table 10. Correlation transform SQNR, worst over the test
 
    ==================================  ============  ==================
    Test                                SQNR          Make target

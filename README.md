@@ -148,8 +148,10 @@ Each line is a failing test, a missed target or a feature not yet built.
   SATURATED when the loop or detect flag was set, and the testbench
   `store_saturation` checks the store's part at its own ports, that a clipped
   write sets the slot's bit, every later read of the slot gives `read_sat`,
-  and a clean write of the slot clears it. No test joins the two parts with a
-  clipped spectrum at the top level, and the store's part has no proof.
+  and a clean write of the slot clears it. `formal_store_saturated` proves the
+  store's part at 8 x 25 and 32 x 25 points with transform exponents kept to
+  -40 .. 40. No test joins the two parts with a clipped spectrum at the top
+  level.
 - `wb_sweep` (failing, listed in `dv/top/known_issues.txt`): the wideband sweep
   agrees with the model on 97.5 % of its 40 trials, below the 99 % target. The
   one miss is a noise peak 0.0003 dB below the model's peak in another cell,
