@@ -64,11 +64,12 @@ value. Its last pass is the radix-5 pass on digit 0, whose inputs are at most
 2^b in each part. Each output part is a sum of five such inputs turned by
 roots of unity, so it is at most 5 sqrt(2) x 2^b before the pass shift
 s = 3 + b - 19. After the shift it is at most 5 sqrt(2) x 2^16 = 463,411,
-which is 60,869 below the clip. The kernel's own error is far smaller, below
-4,000 LSB even at the largest left shift of 16, because its intermediate
-rounding stays below 0.06 LSB of the unshifted result. A clipped write
-therefore cannot be made from the ports of the engine, and the saturation
-bits of the store are tested at its own ports (section 4).
+which is 60,869 below the clip. The kernel's own error is far smaller. Its
+intermediate rounding stays below 0.06 LSB of the unshifted result in
+``transform_kernels``, which is below 4,000 LSB even at the largest left
+shift of 16. A clipped write therefore cannot be made from the ports of the
+engine, and the saturation bits of the store are tested at its own ports
+(section 4).
 
 At ``xf.done`` the exponent out_exp + 4 is stored with the saturation bit,
 which is the OR of ``xf.done_sat``, any clip of the conversion and an exponent
