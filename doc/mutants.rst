@@ -23,7 +23,7 @@ committed before any run. Table 1 lists its columns.
    unit        Unit whose folder holds the line
    class       ``control`` or ``datapath``
    file        Source file, from the repository root
-   line        Line number when the row was drawn
+   line        Line number of the row's statement
    operator    Operator that made the fault
    old         Line as drawn, without its comment
    new         Line with the fault
@@ -75,7 +75,9 @@ does not reach the line.
 Rows are only added. ``python3 scripts/mutants.py prune`` removes a row when
 its mutant did not build in the last run or its line is gone from the
 sources. A removed row moves to ``dv/mutants/removed.tsv`` with the reason,
-and a later draw skips its line. A row whose mutant survives keeps its line
+and a later draw skips its line. When a file is restructured, the line number
+of each of its rows is moved to the line that now holds the row's unchanged
+statement. A row whose mutant survives keeps its line
 and gets a test that kills it, or is shown equivalent in
 ``dv/mutants/waivers.tsv``, which may hold at most two rows, each with a
 reason.
@@ -214,7 +216,7 @@ jobs. All 30 rows were killed, and none is waived.
    27  Detect     datapath  stuck_at_zero           aq_detect_lane.sv:300                nb_200          killed
    28  Replica    datapath  flip_constant           aq_replica_carrier.sv:69             basic           killed
    29  Replica    datapath  stuck_at_zero           aq_replica.sv:84                     basic           killed
-   30  Store      control   invert_condition        aq_spectrum_store.sv:622             back_to_back    killed
+   30  Store      control   invert_condition        aq_spectrum_store.sv:623             back_to_back    killed
    31  Store      datapath  stuck_at_zero           aq_store_mult.sv:41                  basic           killed
    ==  =========  ========  ======================  ===================================  ==============  ================
 
