@@ -64,11 +64,13 @@ value. Its last pass is the radix-5 pass on digit 0, whose inputs are at most
 2^b in each part. Each output part is a sum of five such inputs turned by
 roots of unity, so it is at most 5 sqrt(2) x 2^b before the pass shift
 s = 3 + b - 19. After the shift it is at most 5 sqrt(2) x 2^16 = 463,411,
-which is 60,869 below the clip. The kernel's own error is far smaller. Its
-intermediate rounding stays below 0.06 LSB of the unshifted result in
-``transform_kernels``, which is below 4,000 LSB even at the largest left
-shift of 16. A clipped write therefore cannot be made from the ports of the
-engine, and the saturation bits of the store are tested at its own ports
+which is 60,869 below the clip. The kernel's own error is far smaller. The
+intermediate rounding of the radix-5 kernel is at most 3 sqrt(2) x 2^-6 +
+2 x 2^-8 (about 0.074 LSB of the unshifted result), and
+``transform_kernels`` checks every output at every shift code against that
+bound plus half an LSB. Even at the largest left shift of 16 the error is
+therefore below 5,000 LSB. A clipped write cannot be made from the ports of
+the engine, and the saturation bits of the store are tested at its own ports
 (section 4).
 
 At ``xf.done`` the exponent out_exp + 4 is stored with the saturation bit,
