@@ -59,8 +59,10 @@ Table 1 lists the modules.
    ====================  ==============================================================
 
 The kernels round once at their output, with convergent rounding, clip to
-20 bits and flag any clip. They carry a tag from input to output, so the
-engine holds no kernel latency constant.
+20 bits and flag any clip. Each kernel passes its valid bit and a tag from
+input to output through ``aq_xf_kernel_pipe``, so the engine holds no kernel
+latency constant. The same module delays the pass shift to the kernel's
+rounding stage.
 
 2. Ports
 ========
