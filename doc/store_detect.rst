@@ -432,10 +432,9 @@ asserts that ``read_sat`` at every ``read_start`` of a written slot equals the
 saturation bit of the slot's last write OR that of the code spectrum, as given
 by a model of section 2.2 that finds clips from the ``wr_lane`` values
 themselves. A ``read_slot`` of S or above must give ``read_sat``. Exponents
-out of range are left to the testbench. No cover shows that the proof reaches
-a read of a clipped slot, because such a trace is about 125 clocks long and
-the solver had not reached it after 49 steps in three minutes. The testbench
-reaches those reads.
+out of range are left to the testbench. The proof has no cover statement,
+so it does not show that a read of a clipped slot is reachable. Such a trace
+is more than 100 clocks long, and the testbench reaches those reads.
 
 The other functions of the store are exercised by the top-level tests, and
 section 5 gives their figures for the store. Section 3.8 gives the timing of
