@@ -389,8 +389,12 @@ watchdog. At every ``read_start`` it compares ``read_sat`` and ``src_exp`` with
 a model written from sections 2.2 to 2.4, which rounds and clips every
 component, keeps the saturation bit and exponent of every slot and of the code
 spectrum, and forms the pair tops from the stored values. Table 8 lists the
-writes and reads. Every outcome in the table must be reached, or the test
-fails. It runs as ``store_saturation`` in ``dv/testlist.txt`` on two seeds.
+writes and reads. The fixed start of the sequence makes every write of the
+table in the narrowband build. The test fails unless it also reads clipped
+slots, slots cleared by a clean rewrite, clean slots, slots with the code
+spectrum saturated and exponents out of range, and in the wideband build slot
+numbers of S and above. It runs as ``store_saturation`` in
+``dv/testlist.txt`` on two seeds.
 
 .. table:: Table 8. Store saturation scenarios
 
