@@ -221,7 +221,10 @@ jobs. All 30 rows were killed, and none is waived.
    ==  =========  ========  ======================  ===================================  ==============  ================
 
 That run took 1,037 s of wall time with four jobs on 8 cores, alongside the
-other tests of ``make ci``.
+other tests of ``make ci``. Rows 5 to 8 and 30 were planted and run again on
+their own after the kernel pipelines moved into ``aq_xf_kernel_pipe`` and the
+shift views of the store were indexed by unsigned bits, and each was killed
+by its test.
 
 3.1 Survivors
 -------------
