@@ -23,7 +23,7 @@ committed before any run. Table 1 lists its columns.
    unit        Unit whose folder holds the line
    class       ``control`` or ``datapath``
    file        Source file, from the repository root
-   line        Line number when the row was drawn
+   line        Line number of the row's statement
    operator    Operator that made the fault
    old         Line as drawn, without its comment
    new         Line with the fault
@@ -81,7 +81,9 @@ that CI runs for that entry.
 Rows are only added. A row leaves the table only when its mutant does not
 build or its line is gone from the sources, and it then moves to
 ``dv/mutants/removed.tsv`` with the reason, so that a later draw skips its
-line. A row whose mutant survives keeps its line
+line. When a file is restructured, the line number of each of its rows is
+moved to the line that now holds the row's unchanged statement. A row whose
+mutant survives keeps its line
 and gets a test that kills it, or is shown equivalent in
 ``dv/mutants/waivers.tsv``, which may hold at most two rows, each with a
 reason.
@@ -200,17 +202,17 @@ jobs. All 30 rows were killed, and none is waived.
    ==  =========  ========  ======================  ===================================  ==============  ================
    id  Unit       Class     Operator                Line                                 Test            Result
    ==  =========  ========  ======================  ===================================  ==============  ================
-   1   Transform  control   flip_constant           aq_xf_locate.sv:76                   reset           killed
+   1   Transform  control   flip_constant           aq_xf_locate.sv:84                   reset           killed
    2   Transform  control   increment_to_decrement  aq_xf_walk.sv:133                    reduced         killed
    3   Transform  control   stuck_at_zero           aq_xf_bank_xbar.sv:125               reduced         killed
    4   Transform  control   invert_condition        aq_xf_compute.sv:215                 reset           killed
-   5   Transform  datapath  stuck_at_zero           aq_xf_p16.sv:337                     reduced         killed
-   6   Transform  datapath  add_to_subtract         aq_xf_p16.sv:199                     reduced         killed
-   7   Transform  datapath  stuck_at_zero           aq_xf_r5.sv:182                      corners         killed
-   8   Transform  datapath  widen_compare           aq_xf_r5.sv:146                      corners         killed
+   5   Transform  datapath  stuck_at_zero           aq_xf_p16.sv:327                     reduced         killed
+   6   Transform  datapath  add_to_subtract         aq_xf_p16.sv:187                     reduced         killed
+   7   Transform  datapath  stuck_at_zero           aq_xf_r5.sv:168                      corners         killed
+   8   Transform  datapath  widen_compare           aq_xf_r5.sv:132                      corners         killed
    9   Sequencer  control   stuck_at_zero           aq_seq_loop.sv:248                   back_to_back    killed
    10  Sequencer  control   stuck_at_zero           aq_seq_slots.sv:224                  disparate       killed
-   12  Sequencer  datapath  stuck_at_zero           aq_seq_job.sv:464                    seq_saturated   killed
+   12  Sequencer  datapath  stuck_at_zero           aq_seq_job.sv:497                    seq_saturated   killed
    13  Host       control   invert_condition        aq_host_regs.sv:162                  reset_engine    killed
    14  Host       control   stuck_at_zero           aq_host_regs.sv:229                  registers       killed
    15  Host       control   flip_constant           aq_host_fetch.sv:274                 fetch_chip      killed
@@ -218,22 +220,25 @@ jobs. All 30 rows were killed, and none is waived.
    17  Capture    control   flip_constant           aq_capture_writer.sv:376             reset_frontend  killed
    18  Capture    control   invert_condition        aq_capture_writer.sv:375             reset_frontend  killed
    19  Capture    datapath  stuck_at_zero           aq_capture_packer.sv:57              basic           killed
-   20  Capture    datapath  stuck_at_zero           aq_capture.sv:223                    basic           killed
+   20  Capture    datapath  stuck_at_zero           aq_capture.sv:226                    basic           killed
    21  Common     control   stuck_at_zero           aq_async_fifo.sv:141                 async_fifo      killed
    22  Common     datapath  stuck_at_zero           aq_sync.sv:56                        sync            killed
-   23  Sequencer  control   stuck_at_zero           aq_seq_job.sv:264                    abort_waiting   killed
+   23  Sequencer  control   stuck_at_zero           aq_seq_job.sv:297                    abort_waiting   killed
    24  Detect     control   flip_constant           aq_detect_lane.sv:88                 nb_200          killed
    25  Detect     datapath  add_to_subtract         aq_detect_lane.sv:292                nb_200          killed
    26  Detect     datapath  stuck_at_zero           aq_detect_merge.sv:236               nb_200          killed
    27  Detect     datapath  stuck_at_zero           aq_detect_lane.sv:300                nb_200          killed
    28  Replica    datapath  flip_constant           aq_replica_carrier.sv:69             basic           killed
    29  Replica    datapath  stuck_at_zero           aq_replica.sv:84                     basic           killed
-   30  Store      control   invert_condition        aq_spectrum_store.sv:622             back_to_back    killed
+   30  Store      control   invert_condition        aq_spectrum_store.sv:623             back_to_back    killed
    31  Store      datapath  stuck_at_zero           aq_store_mult.sv:41                  basic           killed
    ==  =========  ========  ======================  ===================================  ==============  ================
 
 That run took 1,037 s of wall time with four jobs on 8 cores, alongside the
-other tests of ``make ci``.
+other tests of ``make ci``. Rows 5 to 8 and 30 were planted and run again on
+their own after the kernel pipelines moved into ``aq_xf_kernel_pipe`` and the
+shift views of the store were indexed by unsigned bits, and each was killed
+by its test.
 
 3.1 Survivors
 -------------

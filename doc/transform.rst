@@ -55,11 +55,14 @@ Table 1 lists the modules.
    aq_xf_p8              8-point Winograd module (narrowband)
    aq_xf_p16, aq_xf_p2   Split-radix 16-point module and twiddled radix-2 pair
                          (wideband)
+   aq_xf_kernel_pipe     Valid, tag and shift pipelines of a kernel
    ====================  ==============================================================
 
 The kernels round once at their output, with convergent rounding, clip to
-20 bits and flag any clip. They carry a tag from input to output, so the
-engine holds no kernel latency constant.
+20 bits and flag any clip. Each kernel passes its valid bit and a tag from
+input to output through ``aq_xf_kernel_pipe``, so the engine holds no kernel
+latency constant. The same module delays the pass shift to the kernel's
+rounding stage.
 
 2. Ports
 ========

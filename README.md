@@ -169,8 +169,14 @@ Each line is a failing test, a missed target or a feature not yet built.
   transform clips on full-scale constant input, and the bounds of the
   specification keep every first pass below the clip. The reuse of a clipped
   spectrum therefore cannot be exercised from the ports. The proof
-  `formal_seq_saturated` checks only the sequencer's part, that a record
-  carries SATURATED when the loop or detect flag was set.
+  `formal_seq_saturated` checks the sequencer's part, that a record carries
+  SATURATED when the loop or detect flag was set, and the testbench
+  `store_saturation` checks the store's part at its own ports, that a clipped
+  write sets the slot's bit, every later read of the slot gives `read_sat`,
+  and a clean write of the slot clears it. `formal_store_saturated` proves the
+  store's part at 8 x 25 and 32 x 25 points with transform exponents kept to
+  -40 .. 40. No test joins the two parts with a clipped spectrum at the top
+  level.
 - `top_wb_sweep` (failing, listed in `dv/known_failures.txt`): the wideband sweep
   agrees with the model on 97.5 % of its 40 trials, below the 99 % target. The
   one miss is a noise peak 0.0003 dB below the model's peak in another cell,
@@ -182,9 +188,6 @@ Each line is a failing test, a missed target or a feature not yet built.
 - The specification allows a stored spectrum to make its block available after
   the block has left the snapshot ring. The sequencer reuses stored spectra
   that way only when 2T <= S.
-- The valid, tag and shift pipelines of the four transform kernels
-  (`aq_xf_r5`, `aq_xf_p8`, `aq_xf_p16`, `aq_xf_p2`) are written out in each
-  kernel rather than shared in one module.
 - The run time of `make ci` with shared runs has not been measured on eight
   cores. The requirement is about 30 minutes there and well inside
   120 minutes on two cores.
