@@ -22,10 +22,11 @@ DESIGN_LIST = "rtl/aq_rtl.f"
 EXCLUSIONS = REPO / "dv" / "coverage" / "exclusions.txt"
 BUILDS = ("nb", "wb")
 
-# Tests of these runners simulate and must leave data, unless they only build or combine
+# Tests of these runners simulate and must leave data, unless they only build or
+# combine, or run on a model without coverage
 SIMULATING = re.compile(r"(run_top_tests|run_transform_tests|run_detect_tests|"
                         r"top_mutant_tests)\.py")
-NOT_SIMULATING = re.compile(r"--build-only|--combine|run_top_tests\.py model ")
+NOT_SIMULATING = re.compile(r"--build-only|--combine|--no-coverage|run_top_tests\.py model ")
 
 POINT = re.compile(r"C '(.*)' (\d+)$")
 SUMMARY = re.compile(r"^\s*(line|branch)\s*:\s*([\d.]+)%\s*\(\s*(\d+)/\s*(\d+)\)")

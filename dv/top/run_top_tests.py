@@ -412,8 +412,10 @@ def design_sources(standin=None):
     return files + [c for c in checkers if c not in files]
 
 
-# Every simulation runs on a build with assertions and coverage on, so the
-# tests and the coverage report share their runs. gcc -O2 takes over 20 minutes
+# Tests run on a build with assertions and coverage on, so the tests and the
+# coverage report share their runs. Coverage halves the simulation speed, so
+# the sweeps and the long speed runs, which repeat paths that other tests
+# cover, use a model without it (--no-coverage). gcc -O2 takes over 20 minutes
 # on the instrumented classes file and -O1 under a minute.
 COVERAGE_FLAGS = ["--coverage-line", "--coverage-user"]
 COMPILER_FLAGS = "OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O2"
@@ -435,16 +437,18 @@ def coverage_file(case_folder, name):
 class Builder:
     """One model per build, shared by every test and process through a file lock."""
 
-    def __init__(self, root, standin=None):
+    def __init__(self, root, standin=None, coverage=True):
         self.root = root
         self.standin = standin
+        self.coverage = coverage
         self.built = {}
         self.lock = threading.Lock()
 
     def executable(self, build):
         with self.lock:
             if build.name not in self.built:
-                folder = self.root / ("tb_" + build.name + ("_standin" if self.standin else ""))
+                folder = self.root / ("tb_" + build.name + ("_standin" if self.standin else "")
+                                      + ("" if self.coverage else "_plain"))
                 folder.mkdir(parents=True, exist_ok=True)
                 with open(folder / "build.lock", "w") as lock:
                     fcntl.flock(lock, fcntl.LOCK_EX)
@@ -456,7 +460,8 @@ class Builder:
         missing = [s for s in sources if not (REPO / s).exists()]
         if missing:
             raise BuildError("missing sources: %s" % ", ".join(missing))
-        command = ["verilator", "--binary", "--timing", "--assert", "-O3"] + COVERAGE_FLAGS + [
+        command = ["verilator", "--binary", "--timing", "--assert", "-O3"] + (
+            COVERAGE_FLAGS if self.coverage else []) + [
                    "--x-assign", "unique", "--x-initial", "unique",
                    "--timescale", "1ps/1ps", "-Wno-fatal", "-Wno-lint", "-Wno-style",
                    "-j", "2", "--build-jobs", "2",
@@ -2211,7 +2216,8 @@ class Context:
         self.root = args.build_dir
         self.case_root = args.build_dir / "cases"
         self.case_root.mkdir(parents=True, exist_ok=True)
-        self.builder = Builder(getattr(args, "model_dir", None) or model_root(), args.standin)
+        self.builder = Builder(getattr(args, "model_dir", None) or model_root(), args.standin,
+                               not args.no_coverage)
         self.seed = args.seed
         self.keep = args.keep
         self.count = args.count
@@ -2254,6 +2260,8 @@ def main():
     parser.add_argument("--build-only", choices=["nb", "wb"], action="append", default=[],
                         help="build the shared model of a build and stop")
     parser.add_argument("--keep", action="store_true", help="keep transform dumps")
+    parser.add_argument("--no-coverage", action="store_true",
+                        help="use a model without coverage, which simulates twice as fast")
     parser.add_argument("--standin", type=Path, action="append", default=[],
                         help="replace the RTL by behavioral files, to debug the testbench")
     args = parser.parse_args()
@@ -2268,7 +2276,7 @@ def main():
         return 0
 
     if args.build_only:
-        builder = Builder(args.model_dir or model_root(), args.standin)
+        builder = Builder(args.model_dir or model_root(), args.standin, not args.no_coverage)
         try:
             for name in args.build_only:
                 print("model %s" % builder.executable(model.build_of(name == "wb")))
