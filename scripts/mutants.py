@@ -15,14 +15,18 @@ from concurrent.futures import ThreadPoolExecutor
 from pathlib import Path
 
 REPO = Path(__file__).resolve().parent.parent
+sys.path.insert(0, str(REPO / "dv"))
+
+import run_tests  # noqa: E402
+
 TABLE = REPO / "dv" / "mutants" / "mutants.tsv"
 WAIVERS = REPO / "dv" / "mutants" / "waivers.tsv"
-TESTLIST = REPO / "dv" / "testlist.txt"
 COLUMNS = ["id", "unit", "class", "file", "line", "operator", "old", "new", "test"]
+RESULTS = ["id", "unit", "test", "result", "seconds", "reason"]
 WAIVER_LIMIT = 2
-PARTS = ("rtl", "dv", "scripts", "Makefile")
+COPIED = ("rtl", "dv", "scripts", "Makefile")
 
-# A baseline gets a long wall-clock limit, a mutant four times its baseline
+# A mutant gets four times its baseline's wall-clock time, and at least 300 s
 BASELINE_LIMIT_S = 3600.0
 MUTANT_LIMIT_S = 300.0
 MUTANT_LIMIT_FACTOR = 4.0
@@ -40,27 +44,21 @@ PROOF_FAIL = r"DONE \(FAIL"
 # Tables
 # -----------------------------------------------------------------------------
 def read_rows(path, columns):
-    rows = []
-    for line in path.read_text().splitlines() if path.exists() else []:
-        if line.strip() and not line.startswith("#") and not line.startswith(columns[0] + "\t"):
-            rows.append(dict(zip(columns, line.split("\t"))))
-    return rows
+    return [dict(zip(columns, line.split("\t"))) for line in path.read_text().splitlines()
+            if line.strip() and not line.startswith(("#", columns[0] + "\t"))]
 
 
+# A transform or detect row runs transform_TEST or detect_TEST, any other row
+# the first of TEST, top_TEST and formal_TEST in the test list
 def test_command(row):
-    """Command of the test list entry of the row's test, as CI runs it."""
-    tests = {}
-    for line in TESTLIST.read_text().splitlines():
-        if line.strip() and not line.startswith("#"):
-            name, command = line.split(None, 1)
-            tests[name] = re.sub(r"^after:\S+\s+", "", command)
-    names = {"transform": ["transform_"], "detect": ["detect_"]}.get(row["unit"],
-                                                                      ["", "top_", "formal_"])
-    for prefix in names:
+    tests = run_tests.read_entries(REPO / "dv" / "testlist.txt", "test")
+    prefixes = {"transform": ["transform_"], "detect": ["detect_"]}.get(
+        row["unit"], ["", "top_", "formal_"])
+    for prefix in prefixes:
         if prefix + row["test"] in tests:
-            return tests[prefix + row["test"]]
-    raise SystemExit("FAIL: row %s names test %s, which has no entry in %s" % (
-        row["id"], row["test"], TESTLIST.relative_to(REPO)))
+            return run_tests.split_after(tests[prefix + row["test"]])[1]
+    raise SystemExit("FAIL: row %s names test %s, which has no entry in dv/testlist.txt"
+                     % (row["id"], row["test"]))
 
 
 # Whole tests go to one part, so a baseline runs once
@@ -70,7 +68,7 @@ def split(rows, total):
         by_test.setdefault(row["test"], []).append(row)
     parts = [[] for _ in range(total)]
     for test in sorted(by_test, key=lambda name: (-len(by_test[name]), name)):
-        smallest = min(parts, key=lambda part: (len(part) + len({r["test"] for r in part})))
+        smallest = min(parts, key=lambda part: len(part) + len({row["test"] for row in part}))
         smallest += by_test[test]
     return parts
 
@@ -78,22 +76,21 @@ def split(rows, total):
 # -----------------------------------------------------------------------------
 # Copies
 # -----------------------------------------------------------------------------
-def copy_tree(folder):
-    if folder.exists():
-        shutil.rmtree(folder)
-    for part in PARTS:
-        source = REPO / part
-        if source.is_dir():
-            shutil.copytree(source, folder / part,
+def copy_tree(tree):
+    if tree.exists():
+        shutil.rmtree(tree)
+    tree.mkdir(parents=True)
+    for name in COPIED:
+        if (REPO / name).is_dir():
+            shutil.copytree(REPO / name, tree / name,
                             ignore=shutil.ignore_patterns("__pycache__", "*.pyc"))
         else:
-            folder.mkdir(parents=True, exist_ok=True)
-            shutil.copy2(source, folder / part)
+            shutil.copy2(REPO / name, tree / name)
 
 
+# The fault goes on the recorded line when it still holds the old text, else
+# on the only line that does
 def apply(row, tree):
-    """Plant the row's fault in the copy. The recorded line is used when it
-    still holds the old text, else the only line that does."""
     path = tree / row["file"]
     if not path.exists():
         return False
@@ -112,7 +109,6 @@ def apply(row, tree):
 
 
 def execute(command, tree, cache, log, timeout):
-    """Run the test in the copy. Returns pass, fail, no-build, undecided or timeout."""
     environment = dict(os.environ, AQ_BUILD=str(tree / "build"), TMPDIR="/tmp",
                        CCACHE_DIR=str(cache), CCACHE_BASEDIR=str(tree.parent),
                        CCACHE_NOHASHDIR="1",
@@ -138,12 +134,12 @@ def execute(command, tree, cache, log, timeout):
     log.parent.mkdir(parents=True, exist_ok=True)
     log.write_text("$ %s\n%s" % (command, output))
 
+    # A proof kills a mutant only with a counterexample, never with an undecided result
     if code is None or re.search(TIMEOUT_LINE, output):
         status = "timeout"
     elif re.search(NO_BUILD, output):
         status = "no-build"
     elif re.search(r"\bsby\b", command):
-        # A proof kills a mutant only with a counterexample, never with an undecided result
         status = "fail" if re.search(PROOF_FAIL, output) else (
             "pass" if code == 0 and re.search(PROOF_PASS, output) else "undecided")
     elif code != 0 or re.search(FAIL_LINE, output):
@@ -165,45 +161,43 @@ def first_failure(output):
 # Runs
 # -----------------------------------------------------------------------------
 def run(rows, work, jobs, name):
-    """Baseline of each test, then every row on its own copy. Writes results_NAME.tsv."""
     folder = work / name
     cache = work / "ccache"
     folder.mkdir(parents=True, exist_ok=True)
-    baselines = {}
+    commands = {}
     for row in rows:
-        baselines.setdefault(row["test"], test_command(row))
-    print("%s: %d mutants of %d tests, %d at a time" % (name, len(rows), len(baselines), jobs),
+        commands.setdefault(row["test"], test_command(row))
+    print("%s: %d mutants of %d tests, %d at a time" % (name, len(rows), len(commands), jobs),
           flush=True)
 
-    def baseline(test):
-        tree = folder / ("baseline_" + test)
+    # Each run gets its own copy and build folder
+    def trial(test, name, limit, row=None):
+        tree = folder / name
         copy_tree(tree)
-        status, _, seconds = execute(baselines[test], tree, cache,
-                                     folder / "logs" / ("baseline-%s.log" % test),
-                                     BASELINE_LIMIT_S)
+        if row and not apply(row, tree):
+            shutil.rmtree(tree)
+            return "line-gone", "", 0.0
+        log = folder / "logs" / ("%s-%s.log" % (row["id"] if row else "baseline", test))
+        outcome = execute(commands[test], tree, cache, log, limit)
         shutil.rmtree(tree)
+        return outcome
+
+    def baseline(test):
+        status, _, seconds = trial(test, "baseline_" + test, BASELINE_LIMIT_S)
         print("baseline %-16s %-8s %5.0f s" % (test, status, seconds), flush=True)
         return status, seconds
 
     def mutant(row):
-        status, seconds = baseline_results[row["test"]]
+        status, seconds = baselines[row["test"]]
         if status != "pass":
             return row, "baseline-" + status, 0.0, ""
-        tree = folder / ("m" + row["id"])
-        copy_tree(tree)
-        if not apply(row, tree):
-            shutil.rmtree(tree)
-            return row, "line-gone", 0.0, ""
-        status, output, elapsed = execute(baselines[row["test"]], tree, cache,
-                                          folder / "logs" / ("%s-%s.log" % (row["id"],
-                                                                            row["test"])),
-                                          max(MUTANT_LIMIT_S, MUTANT_LIMIT_FACTOR * seconds))
-        shutil.rmtree(tree)
+        status, output, elapsed = trial(row["test"], "m" + row["id"],
+                                        max(MUTANT_LIMIT_S, MUTANT_LIMIT_FACTOR * seconds), row)
         result = {"fail": "killed", "pass": "survived"}.get(status, status)
         return row, result, elapsed, first_failure(output) if result != "survived" else ""
 
     with ThreadPoolExecutor(max_workers=jobs) as pool:
-        baseline_results = dict(zip(baselines, pool.map(baseline, baselines)))
+        baselines = dict(zip(commands, pool.map(baseline, commands)))
         lines = []
         for row, result, elapsed, reason in pool.map(mutant, rows):
             print("%-4s %-9s %-8s %-22s %-9s %5.0f s  %s:%s  %s" % (
@@ -211,12 +205,11 @@ def run(rows, work, jobs, name):
                 row["file"], row["line"], reason), flush=True)
             lines.append("%s\t%s\t%s\t%s\t%.0f\t%s\n" % (row["id"], row["unit"], row["test"],
                                                          result, elapsed, reason))
-    (work / ("results_%s.tsv" % name)).write_text(
-        "id\tunit\ttest\tresult\tseconds\treason\n" + "".join(lines))
+    (work / ("results_%s.tsv" % name)).write_text("\t".join(RESULTS) + "\n" + "".join(lines))
 
 
+# Verdict over the results files of the named runs
 def report(rows, work, names):
-    """Verdict over the results files of the named runs."""
     results = {}
     problems = []
     for name in names:
@@ -224,8 +217,10 @@ def report(rows, work, names):
         if not path.exists():
             problems.append("no results from %s (%s)" % (name, path))
             continue
-        for entry in read_rows(path, ["id", "unit", "test", "result", "seconds", "reason"]):
+        for entry in read_rows(path, RESULTS):
             results[entry["id"]] = entry["result"]
+
+    # Waivers
     waivers = {entry["id"]: entry.get("reason", "").strip()
                for entry in read_rows(WAIVERS, ["id", "reason"])}
     if len(waivers) > WAIVER_LIMIT:
@@ -236,6 +231,7 @@ def report(rows, work, names):
         if not reason:
             problems.append("waiver for row %s gives no reason" % number)
 
+    # Figures
     for unit in sorted({row["unit"] for row in rows}):
         mine = [results.get(row["id"]) for row in rows if row["unit"] == unit]
         print("FIGURE: mutants %s killed %d of %d" % (unit, mine.count("killed"), len(mine)))
@@ -257,24 +253,19 @@ def main():
     parser = argparse.ArgumentParser(description="One-line RTL mutants")
     parser.add_argument("command", choices=["run", "report"])
     parser.add_argument("--part", help="run part K/N of the rows, whole tests per part")
-    parser.add_argument("--parts", type=int, help="report over the results of N parts")
-    parser.add_argument("--id", action="append", default=[], help="run only these rows")
-    parser.add_argument("--jobs", type=int,
-                        default=max(1, min(4, len(os.sched_getaffinity(0)) // 2)),
-                        help="mutants run at once (default: half the usable cores, at most 4)")
-    parser.add_argument("--work", type=Path,
-                        default=Path(os.environ.get("AQ_BUILD", REPO / "build")) / "mutants")
+    parser.add_argument("--parts", type=int, default=1,
+                        help="report over the results of N parts")
+    parser.add_argument("--jobs", type=int, default=max(1, min(4, run_tests.core_count() // 2)),
+                        help="mutants run at once (default: half the cores, at most 4)")
     args = parser.parse_args()
-    work = args.work.resolve()
-    rows = [row for row in read_rows(TABLE, COLUMNS) if not args.id or row["id"] in args.id]
+    work = Path(os.environ.get("AQ_BUILD", REPO / "build")).resolve() / "mutants"
+    rows = read_rows(TABLE, COLUMNS)
     if not rows:
         print("FAIL: no mutant rows")
         return 1
 
     if args.command == "report":
-        names = ["part%d" % index for index in range(1, (args.parts or 1) + 1)] \
-            if args.parts else ["all"]
-        return report(rows, work, names)
+        return report(rows, work, ["part%d" % index for index in range(1, args.parts + 1)])
     if args.part:
         index, total = (int(value) for value in args.part.split("/"))
         mine = split(rows, total)[index - 1]
