@@ -253,8 +253,8 @@ def main():
     parser = argparse.ArgumentParser(description="One-line RTL mutants")
     parser.add_argument("command", choices=["run", "report"])
     parser.add_argument("--part", help="run part K/N of the rows, whole tests per part")
-    parser.add_argument("--parts", type=int, default=1,
-                        help="report over the results of N parts")
+    parser.add_argument("--parts", type=int,
+                        help="report over the results of N parts (default: of the whole run)")
     parser.add_argument("--jobs", type=int, default=max(1, min(4, run_tests.core_count() // 2)),
                         help="mutants run at once (default: half the cores, at most 4)")
     args = parser.parse_args()
@@ -265,7 +265,8 @@ def main():
         return 1
 
     if args.command == "report":
-        return report(rows, work, ["part%d" % index for index in range(1, args.parts + 1)])
+        names = ["part%d" % index for index in range(1, (args.parts or 0) + 1)] or ["all"]
+        return report(rows, work, names)
     if args.part:
         index, total = (int(value) for value in args.part.split("/"))
         mine = split(rows, total)[index - 1]
