@@ -4,6 +4,7 @@
 # =============================================================================
 
 import fnmatch
+import os
 import re
 import subprocess
 import sys
@@ -18,7 +19,6 @@ import run_tests  # noqa: E402
 from run_top_tests import file_list  # noqa: E402
 
 TARGET = 90.0
-DESIGN_LIST = "rtl/aq_rtl.f"
 EXCLUSIONS = REPO / "dv" / "coverage" / "exclusions.txt"
 BUILDS = ("nb", "wb")
 
@@ -34,8 +34,8 @@ SUMMARY = re.compile(r"^\s*(line|branch)\s*:\s*([\d.]+)%\s*\(\s*(\d+)/\s*(\d+)\)
 # -----------------------------------------------------------------------------
 # Data files
 # -----------------------------------------------------------------------------
+# Data of the tests that passed, with every simulating test accounted for
 def data_files(build, errors):
-    """Data files of the tests that passed, with every passed simulating test accounted for."""
     results = build / "tests" / "results.tsv"
     if not results.exists():
         errors.append("no test results in %s, run make test first" % results)
@@ -44,57 +44,37 @@ def data_files(build, errors):
     for line in results.read_text().splitlines()[1:]:
         name, state, _ = line.split("\t")
         status[name] = state
-    tests = run_tests.read_entries(REPO / "dv" / "testlist.txt", "test")
     files = []
-    for name, command in tests.items():
+    for name, command in run_tests.read_entries(REPO / "dv" / "testlist.txt", "test").items():
         if not SIMULATING.search(command) or NOT_SIMULATING.search(command + " "):
             continue
         state = status.get(name)
-        found = sorted((build / "coverage" / "data" / name).glob("*.dat"))
         if state not in ("PASS", "XPASS"):
             print("left out: %s (%s)" % (name, state or "not run"))
             if state is None:
                 errors.append("%s has not run, so its coverage data is missing" % name)
             continue
+        found = sorted((build / "coverage" / "data" / name).glob("*.dat"))
         if not found:
             errors.append("%s passed but left no coverage data" % name)
         files += found
     return files
 
 
+# Instances and specializations of a module add up into its source points
 def merge(files, target):
     result = subprocess.run(["verilator_coverage", "--write", str(target)] +
                             [str(path) for path in files], capture_output=True, text=True)
     if result.returncode != 0 or not target.exists():
         raise ValueError("verilator_coverage merge failed: %s" % (result.stdout + result.stderr))
-
-
-def read_points(path):
-    points = []
-    for line in path.read_text().splitlines():
+    points = {}
+    for line in target.read_text().splitlines():
         if line.startswith("#") or not line.strip():
             continue
         match = POINT.match(line)
         if not match:
-            raise ValueError("unparsed line in %s: %s" % (path, line[:80]))
+            raise ValueError("unparsed line in %s: %s" % (target, line[:80]))
         fields = dict(item.split("\x02", 1) for item in match.group(1).split("\x01")[1:])
-        points.append((fields, int(match.group(2))))
-    return points
-
-
-def write_points(path, points):
-    with open(path, "w") as handle:
-        handle.write("# SystemC::Coverage-3\n")
-        for fields, count in points:
-            key = "".join("\x01%s\x02%s" % item for item in fields.items())
-            handle.write("C '%s' %d\n" % (key, count))
-
-
-# Instances and specializations of a module add up into its source points
-def by_source(points):
-    merged = {}
-    for fields, count in points:
-        fields = dict(fields)
         path = Path(fields["f"])
         if path.is_absolute() and path.resolve().is_relative_to(REPO):
             path = path.resolve().relative_to(REPO)
@@ -103,8 +83,16 @@ def by_source(points):
         if fields.get("t") != "covergroup":
             fields.pop("h", None)
         key = tuple(sorted(fields.items()))
-        merged[key] = merged.get(key, 0) + count
-    return [(dict(key), count) for key, count in merged.items()]
+        points[key] = points.get(key, 0) + int(match.group(2))
+    return [(dict(key), count) for key, count in points.items()]
+
+
+def write_points(path, points):
+    with open(path, "w") as handle:
+        handle.write("# SystemC::Coverage-3\n")
+        for fields, count in points:
+            key = "".join("\x01%s\x02%s" % item for item in fields.items())
+            handle.write("C '%s' %d\n" % (key, count))
 
 
 # -----------------------------------------------------------------------------
@@ -120,13 +108,10 @@ def read_exclusions(errors):
         if len(parts) < 3:
             errors.append("exclusions.txt:%d: needs a file, lines and a reason" % number)
             continue
-        pattern, where, reason = parts
-        kind = None
-        match = re.fullmatch(r"(.+)@(\w+)", where)
-        if match:
-            where, kind = match.groups()
-        entry = SimpleNamespace(number=number, pattern=pattern, hits=0, low=None, regex=None,
-                                kind=kind, reason=reason)
+        match = re.fullmatch(r"(.+)@(\w+)", parts[1])
+        where, kind = match.groups() if match else (parts[1], None)
+        entry = SimpleNamespace(number=number, pattern=parts[0], kind=kind, hits=0,
+                                low=None, regex=None)
         if len(where) > 2 and where.startswith("/") and where.endswith("/"):
             entry.regex = re.compile(where[1:-1])
         elif re.fullmatch(r"\d+(-\d+)?", where):
@@ -140,6 +125,7 @@ def read_exclusions(errors):
     return entries
 
 
+# A build suffix selects a cover point list, any other the kind of point
 def excluded(entries, fields, build=None):
     path, line = fields["f"], int(fields.get("l", 0))
     for entry in entries:
@@ -147,7 +133,6 @@ def excluded(entries, fields, build=None):
             continue
         if entry.low is not None and not entry.low <= line <= entry.high:
             continue
-        # A build suffix selects a cover point list, any other the kind of point
         if entry.kind in BUILDS and entry.kind != build:
             continue
         if entry.kind not in BUILDS + (None,) and fields.get("o") != entry.kind:
@@ -168,8 +153,7 @@ def summary(path):
     result = subprocess.run(["verilator_coverage", str(path)], cwd=REPO, capture_output=True,
                             text=True)
     figures = {}
-    for line in result.stdout.splitlines():
-        match = SUMMARY.match(line)
+    for match in map(SUMMARY.match, result.stdout.splitlines()):
         if match:
             figures[match.group(1)] = (float(match.group(2)), int(match.group(3)),
                                        int(match.group(4)))
@@ -180,7 +164,7 @@ def summary(path):
 
 
 def unit_figures(folder, points, entries, errors):
-    scope = file_list(DESIGN_LIST)
+    scope = file_list("rtl/aq_rtl.f")
     units = {}
     dropped = 0
     seen = set()
@@ -190,8 +174,8 @@ def unit_figures(folder, points, entries, errors):
         seen.add(fields["f"])
         if excluded(entries, fields):
             dropped += 1
-            continue
-        units.setdefault(Path(fields["f"]).parts[1], []).append((fields, count))
+        else:
+            units.setdefault(Path(fields["f"]).parts[1], []).append((fields, count))
 
     # Files with procedural code but no point were never simulated
     for name in scope:
@@ -203,13 +187,11 @@ def unit_figures(folder, points, entries, errors):
     units["total"] = [point for unit in sorted(units) for point in units[unit]]
     for unit in sorted(units, key=lambda name: (name == "total", name)):
         write_points(folder / (unit + ".dat"), units[unit])
-        figures = summary(folder / (unit + ".dat"))
-        line, branch = figures["line"], figures["branch"]
+        line, branch = (summary(folder / (unit + ".dat"))[kind] for kind in ("line", "branch"))
         low = [kind for kind, value in (("lines", line), ("branches", branch))
                if value[2] and 100.0 * value[1] / value[2] < TARGET]
         print("FIGURE: coverage %-10s lines %5.1f %% (%d/%d)  branches %5.1f %% (%d/%d)%s" % (
-            unit, line[0], line[1], line[2], branch[0], branch[1], branch[2],
-            "  below %.0f %%" % TARGET if low else ""))
+            unit, *line, *branch, "  below %.0f %%" % TARGET if low else ""))
         if low:
             errors.append("%s %s below %.0f %%" % (unit, " and ".join(low), TARGET))
     print("excluded %d points under %d entries of %s" % (dropped, len(entries),
@@ -229,8 +211,8 @@ def cover_points(build, points, entries, errors):
     for fields, count in sorted(points, key=lambda item: (item[0]["f"], int(item[0]["l"]))):
         if fields.get("t") == "user" and fields.get("o", "").startswith("cp_"):
             name = fields["o"]
-        elif fields.get("t") == "covergroup" and fields.get("page", "").startswith(
-                "v_covergroup/cg_"):
+        elif fields.get("t") == "covergroup" and \
+                fields.get("page", "").startswith("v_covergroup/cg_"):
             name = fields["h"]
         else:
             continue
@@ -248,7 +230,7 @@ def cover_points(build, points, entries, errors):
 
 
 def main():
-    build = Path(run_tests.os.environ.get("AQ_BUILD", REPO / "build"))
+    build = Path(os.environ.get("AQ_BUILD", REPO / "build"))
     build = build if build.is_absolute() else REPO / build
     folder = build / "coverage" / "report"
     folder.mkdir(parents=True, exist_ok=True)
@@ -258,16 +240,13 @@ def main():
         if not files:
             raise ValueError("no coverage data at all")
         entries = read_exclusions(errors)
-        merge(files, folder / "merged.dat")
-        unit_figures(folder, by_source(read_points(folder / "merged.dat")), entries, errors)
+        unit_figures(folder, merge(files, folder / "merged.dat"), entries, errors)
         for name in BUILDS:
             mine = [path for path in files if path.name.startswith("top_%s_" % name)]
             if not mine:
                 errors.append("no top-level data of the %s build" % name)
                 continue
-            merge(mine, folder / ("top_%s.dat" % name))
-            cover_points(name, by_source(read_points(folder / ("top_%s.dat" % name))),
-                         entries, errors)
+            cover_points(name, merge(mine, folder / ("top_%s.dat" % name)), entries, errors)
         for entry in entries:
             if entry.hits == 0:
                 errors.append("exclusions.txt:%d excludes nothing (%s)" % (entry.number,
