@@ -84,6 +84,31 @@ clean:
 	rm -rf $(BUILD)
 
 # =============================================================================
+# Wideband detection sweep of 200 trials
+# =============================================================================
+# Too long for make ci, which runs the first 40 of these trials as top_wb_sweep.
+# Each part is one simulation of 8 or 12 trials, and make -j sets how many run
+# at once. A failing part does not stop the others, because its failures are
+# saved with its trials and fail the combining run, as does a missing part.
+WB_SWEEP_PARTS := 20
+WB_SWEEP_DIR    = $(BUILD)/top/wb_sweep_long
+WB_SWEEP_STEPS := $(addprefix wb-sweep-200.,$(shell seq $(WB_SWEEP_PARTS)))
+
+.PHONY: wb-sweep-200 $(WB_SWEEP_STEPS)
+
+wb-sweep-200: $(WB_SWEEP_STEPS)
+	$(PYTHON) dv/top/run_top_tests.py wb_sweep_long --combine $(WB_SWEEP_PARTS) \
+	  --build-dir $(WB_SWEEP_DIR) --jobs 1
+
+$(WB_SWEEP_STEPS): wb-sweep-200.%:
+	@mkdir -p $(BUILD)/top
+	@echo "wb_sweep_long part $*/$(WB_SWEEP_PARTS)"
+	@TIMEFORMAT="CPU %U s user, %S s system, %R s elapsed"; \
+	  { time $(PYTHON) dv/top/run_top_tests.py wb_sweep_long --part $*/$(WB_SWEEP_PARTS) \
+	      --build-dir $(WB_SWEEP_DIR).$* --jobs 1; } > $(WB_SWEEP_DIR).$*.log 2>&1 || true
+	@tail -3 $(WB_SWEEP_DIR).$*.log
+
+# =============================================================================
 # Synthesis and mutants
 # =============================================================================
 # make synth runs the OpenROAD flow scripts in $FLOW_HOME up to synthesis and

@@ -1129,28 +1129,32 @@ def sweep_batch(ctx, index, snapshots, prns, codes, seed, wideband, cn0):
     return outcome, case
 
 
-def test_sweep(ctx, wideband=False, count=SWEEP_COUNT, name=None):
+def test_sweep(ctx, wideband=False, count=SWEEP_COUNT, name=None, group=None):
     name = name or ("wb_sweep" if wideband else "sweep")
     outcome = Outcome(name)
     count = ctx.count or count
+    group = min(group or count, count)
     per = SWEEP_CODES_PER_SNAPSHOT
-    snapshots = (count + per - 1) // per
-    batches = max(1, min(ctx.batches, snapshots))
-    rng = np.random.default_rng(2024)
+
+    # Trials are drawn in groups on seeds from 2024 on, so a longer sweep starts with a shorter one
     plans = []
-    remaining = count
-    for b in range(batches):
-        share = snapshots // batches + (1 if b < snapshots % batches else 0)
-        prns = []
-        codes = []
-        for s in range(share):
-            take = min(per, remaining)
-            remaining -= take
-            chosen = [int(p) for p in rng.choice(np.arange(1, 64), size=SWEEP_SATELLITES,
-                                                 replace=False)]
-            prns.append(chosen)
-            codes.append(chosen[:take])
-        plans.append((b, share, prns, codes, int(rng.integers(1 << 30))))
+    for first in range(0, count, group):
+        rng = np.random.default_rng(2024 + first // group)
+        remaining = min(group, count - first)
+        snapshots = (remaining + per - 1) // per
+        batches = max(1, min(ctx.batches, snapshots))
+        for b in range(batches):
+            share = snapshots // batches + (1 if b < snapshots % batches else 0)
+            prns = []
+            codes = []
+            for s in range(share):
+                take = min(per, remaining)
+                remaining -= take
+                chosen = [int(p) for p in rng.choice(np.arange(1, 64), size=SWEEP_SATELLITES,
+                                                     replace=False)]
+                prns.append(chosen)
+                codes.append(chosen[:take])
+            plans.append((len(plans), share, prns, codes, int(rng.integers(1 << 30))))
 
     # Every searched code is one of the snapshot's satellites
     def run(plan):
@@ -2180,8 +2184,10 @@ TESTS = [
     ("wb_schedule", test_wb_schedule, False, "wideband T = 4, 5 and a stored T = 1"),
     ("wb_sweep", lambda ctx: test_sweep(ctx, True, WB_SWEEP_COUNT), True,
      "wideband detection sweep, %d trials" % WB_SWEEP_COUNT),
-    ("wb_sweep_long", lambda ctx: test_sweep(ctx, True, SWEEP_COUNT, "wb_sweep_long"), True,
-     "wideband detection sweep, %d trials" % SWEEP_COUNT),
+    ("wb_sweep_long", lambda ctx: test_sweep(ctx, True, SWEEP_COUNT, "wb_sweep_long",
+                                             WB_SWEEP_COUNT), True,
+     "wideband detection sweep, %d trials, the first %d those of wb_sweep" % (SWEEP_COUNT,
+                                                                             WB_SWEEP_COUNT)),
 ]
 
 # Capture and snapshot tests live in their own file and use the helpers above
