@@ -1169,7 +1169,10 @@ def test_sweep(ctx, wideband=False, count=SWEEP_COUNT, name=None, group=None):
             if not path.exists():
                 outcome.fail("no trials of part %d/%d (%s)" % (index, ctx.combine, path))
                 continue
-            trials_seen += json.loads(path.read_text())
+            content = json.loads(path.read_text())
+            trials_seen += content["trials"]
+            for line in content["failures"]:
+                outcome.fail("part %d/%d: %s" % (index, ctx.combine, line))
     else:
         if ctx.part:
             index, total = ctx.part
@@ -1201,7 +1204,7 @@ def test_sweep(ctx, wideband=False, count=SWEEP_COUNT, name=None, group=None):
                                         error=None if error is None else float(error)))
         if ctx.part:
             saved.parent.mkdir(parents=True, exist_ok=True)
-            saved.write_text(json.dumps(trials_seen))
+            saved.write_text(json.dumps(dict(trials=trials_seen, failures=outcome.failures)))
             outcome.note("part %d/%d: %d trials saved in %s" % (index, total, len(trials_seen),
                                                                 saved))
             return outcome
