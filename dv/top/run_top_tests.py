@@ -27,6 +27,7 @@ REPO = Path(__file__).resolve().parents[2]
 sys.path.insert(0, str(REPO / "dv" / "model"))
 sys.path.insert(0, str(REPO / "dv" / "top"))
 
+import aq_miss as miss  # noqa: E402
 import aq_model as model  # noqa: E402
 import aq_scenario as scenario  # noqa: E402
 import aq_schedule as schedule  # noqa: E402
@@ -530,6 +531,7 @@ class Case:
         self.case = scenario.CaseFolder(self.folder, self.build)
         self.log = None
         self.transforms = None
+        self.keep_dump = False
         self.stdout = ""
         self.cycles = None
 
@@ -660,7 +662,7 @@ class Case:
                 kind, build.name, span, check.XF_CYCLES_MAX[build.wideband]))
         for line in check.span_failures(report, build.wideband):
             outcome.fail(line)
-        if not self.ctx.keep:
+        if not (self.ctx.keep or self.keep_dump):
             dump.unlink()
 
     # Records of each reset segment, in write order
@@ -1095,6 +1097,7 @@ def sweep_batch(ctx, index, snapshots, prns, codes, seed, wideband, cn0):
     name = "sweep_%s_%02d" % ("wb" if wideband else "nb", index)
     outcome = Outcome(name)
     case = new_case(ctx, name, wideband)
+    case.keep_dump = True
     host = case.host
     build = case.build
     rng = np.random.default_rng(seed)
@@ -1126,7 +1129,20 @@ def sweep_batch(ctx, index, snapshots, prns, codes, seed, wideband, cn0):
     if case.log is not None:
         case.check_records(outcome)
         case.check_schedule(outcome, per_job=False)
+
+    # The miss analysis of the combining run reads the dump and the block of every miss
+    misses = [job for job in case.host.jobs if missed(job)]
+    for job in misses:
+        np.save(case.folder / ("block_%d.npy" % job.seq), job.blocks[0])
+    if not misses and not ctx.keep:
+        (case.folder / "xf.bin").unlink(missing_ok=True)
     return outcome, case
+
+
+def missed(job):
+    return job.record is not None and job.result is not None and job.record.status == model.OK \
+        and (job.record.peak_cell, job.record.peak_index) != (job.result.peak_cell,
+                                                              job.result.peak_index)
 
 
 def test_sweep(ctx, wideband=False, count=SWEEP_COUNT, name=None, group=None):
@@ -1197,11 +1213,16 @@ def test_sweep(ctx, wideband=False, count=SWEEP_COUNT, name=None, group=None):
                 error = None
                 if record.floor and record.peak and result.floor > 0:
                     error = model.db_error(record.peak / record.floor, result.peak / result.floor)
-                trials_seen.append(dict(label=job.label, record=[int(record.peak_cell),
-                                                                 int(record.peak_index)],
-                                        model=[int(result.peak_cell), int(result.peak_index)],
-                                        detected=bool(record.flags & model.FLAG_DETECT),
-                                        error=None if error is None else float(error)))
+                trial = dict(label=job.label, record=[int(record.peak_cell),
+                                                      int(record.peak_index)],
+                             model=[int(result.peak_cell), int(result.peak_index)],
+                             detected=bool(record.flags & model.FLAG_DETECT),
+                             error=None if error is None else float(error))
+                if missed(job):
+                    trial.update(case=str(case.folder), seq=int(job.seq), prn=int(job.prn),
+                                 centre=int(job.desc.centre_freq), wideband=wideband,
+                                 peak=float(record.power(record.peak)))
+                trials_seen.append(trial)
         if ctx.part:
             saved.parent.mkdir(parents=True, exist_ok=True)
             saved.write_text(json.dumps(dict(trials=trials_seen, failures=outcome.failures)))
@@ -1226,9 +1247,7 @@ def test_sweep(ctx, wideband=False, count=SWEEP_COUNT, name=None, group=None):
             worst_ratio = max(worst_ratio, abs(trial["error"]))
             ratio_bad += abs(trial["error"]) > model.POWER_TOL_DB
         if not same:
-            misses.append("%s: record cell %d index %d, model cell %d index %d" % (
-                trial["label"], trial["record"][0], trial["record"][1], trial["model"][0],
-                trial["model"][1]))
+            misses.append(trial)
     if trials < count:
         outcome.fail("only %d of %d trials produced an OK record" % (trials, count))
     share = agree / trials if trials else 0.0
@@ -1247,10 +1266,18 @@ def test_sweep(ctx, wideband=False, count=SWEEP_COUNT, name=None, group=None):
     if ratio_bad:
         outcome.fail("%d trials with peak-to-floor ratio off by more than %.1f dB" % (
             ratio_bad, model.POWER_TOL_DB))
-    if misses:
-        outcome.note("misses:")
-        for line in misses:
-            outcome.note("  " + line)
+    for trial in misses:
+        try:
+            result = miss.analyse(trial)
+        except Exception as error:  # an analysis that cannot run fails the sweep
+            outcome.fail("miss analysis of %s: %s: %s" % (trial["label"], type(error).__name__,
+                                                          error))
+            continue
+        for line in miss.describe(trial, result):
+            outcome.note(line)
+        outcome.figure("detection_miss %s %s prn %d gap %.5f dB resolution %.5f dB, %s" % (
+            "wb" if wideband else "nb", trial["label"].split(":")[0], trial["prn"],
+            result["gap"], result["resolution"], result["cause"]))
     return outcome
 
 
