@@ -27,6 +27,7 @@ REPO = Path(__file__).resolve().parents[2]
 sys.path.insert(0, str(REPO / "dv" / "model"))
 sys.path.insert(0, str(REPO / "dv" / "top"))
 
+import aq_miss as miss  # noqa: E402
 import aq_model as model  # noqa: E402
 import aq_scenario as scenario  # noqa: E402
 import aq_schedule as schedule  # noqa: E402
@@ -535,6 +536,7 @@ class Case:
         self.case = scenario.CaseFolder(self.folder, self.build)
         self.log = None
         self.transforms = None
+        self.keep_dump = False
         self.stdout = ""
         self.cycles = None
 
@@ -665,7 +667,7 @@ class Case:
                 kind, build.name, span, check.XF_CYCLES_MAX[build.wideband]))
         for line in check.span_failures(report, build.wideband):
             outcome.fail(line)
-        if not self.ctx.keep:
+        if not (self.ctx.keep or self.keep_dump):
             dump.unlink()
 
     # Records of each reset segment, in write order
@@ -1111,6 +1113,7 @@ def sweep_batch(ctx, index, snapshots, prns, codes, seed, wideband, cn0):
     name = "sweep_%s_%02d" % ("wb" if wideband else "nb", index)
     outcome = Outcome(name)
     case = new_case(ctx, name, wideband)
+    case.keep_dump = True
     host = case.host
     build = case.build
     rng = np.random.default_rng(seed)
@@ -1142,31 +1145,48 @@ def sweep_batch(ctx, index, snapshots, prns, codes, seed, wideband, cn0):
     if case.log is not None:
         case.check_records(outcome)
         case.check_schedule(outcome, per_job=False)
+
+    # The miss analysis of the combining run reads the dump and the block of every miss
+    misses = [job for job in case.host.jobs if missed(job)]
+    for job in misses:
+        np.save(case.folder / ("block_%d.npy" % job.seq), job.blocks[0])
+    if not misses and not ctx.keep:
+        (case.folder / "xf.bin").unlink(missing_ok=True)
     return outcome, case
 
 
-def test_sweep(ctx, wideband=False, count=SWEEP_COUNT, name=None):
+def missed(job):
+    return job.record is not None and job.result is not None and job.record.status == model.OK \
+        and (job.record.peak_cell, job.record.peak_index) != (job.result.peak_cell,
+                                                              job.result.peak_index)
+
+
+def test_sweep(ctx, wideband=False, count=SWEEP_COUNT, name=None, group=None):
     name = name or ("wb_sweep" if wideband else "sweep")
     outcome = Outcome(name)
     count = ctx.count or count
+    group = min(group or count, count)
     per = SWEEP_CODES_PER_SNAPSHOT
-    snapshots = (count + per - 1) // per
-    batches = max(1, min(ctx.batches, snapshots))
-    rng = np.random.default_rng(2024)
+
+    # Trials are drawn in groups on seeds from 2024 on, so a longer sweep starts with a shorter one
     plans = []
-    remaining = count
-    for b in range(batches):
-        share = snapshots // batches + (1 if b < snapshots % batches else 0)
-        prns = []
-        codes = []
-        for s in range(share):
-            take = min(per, remaining)
-            remaining -= take
-            chosen = [int(p) for p in rng.choice(np.arange(1, 64), size=SWEEP_SATELLITES,
-                                                 replace=False)]
-            prns.append(chosen)
-            codes.append(chosen[:take])
-        plans.append((b, share, prns, codes, int(rng.integers(1 << 30))))
+    for first in range(0, count, group):
+        rng = np.random.default_rng(2024 + first // group)
+        remaining = min(group, count - first)
+        snapshots = (remaining + per - 1) // per
+        batches = max(1, min(ctx.batches, snapshots))
+        for b in range(batches):
+            share = snapshots // batches + (1 if b < snapshots % batches else 0)
+            prns = []
+            codes = []
+            for s in range(share):
+                take = min(per, remaining)
+                remaining -= take
+                chosen = [int(p) for p in rng.choice(np.arange(1, 64), size=SWEEP_SATELLITES,
+                                                     replace=False)]
+                prns.append(chosen)
+                codes.append(chosen[:take])
+            plans.append((len(plans), share, prns, codes, int(rng.integers(1 << 30))))
 
     # Every searched code is one of the snapshot's satellites
     def run(plan):
@@ -1181,7 +1201,10 @@ def test_sweep(ctx, wideband=False, count=SWEEP_COUNT, name=None):
             if not path.exists():
                 outcome.fail("no trials of part %d/%d (%s)" % (index, ctx.combine, path))
                 continue
-            trials_seen += json.loads(path.read_text())
+            content = json.loads(path.read_text())
+            trials_seen += content["trials"]
+            for line in content["failures"]:
+                outcome.fail("part %d/%d: %s" % (index, ctx.combine, line))
     else:
         if ctx.part:
             index, total = ctx.part
@@ -1206,14 +1229,19 @@ def test_sweep(ctx, wideband=False, count=SWEEP_COUNT, name=None):
                 error = None
                 if record.floor and record.peak and result.floor > 0:
                     error = model.db_error(record.peak / record.floor, result.peak / result.floor)
-                trials_seen.append(dict(label=job.label, record=[int(record.peak_cell),
-                                                                 int(record.peak_index)],
-                                        model=[int(result.peak_cell), int(result.peak_index)],
-                                        detected=bool(record.flags & model.FLAG_DETECT),
-                                        error=None if error is None else float(error)))
+                trial = dict(label=job.label, record=[int(record.peak_cell),
+                                                      int(record.peak_index)],
+                             model=[int(result.peak_cell), int(result.peak_index)],
+                             detected=bool(record.flags & model.FLAG_DETECT),
+                             error=None if error is None else float(error))
+                if missed(job):
+                    trial.update(case=str(case.folder), seq=int(job.seq), prn=int(job.prn),
+                                 centre=int(job.desc.centre_freq), wideband=wideband,
+                                 peak=float(record.power(record.peak)))
+                trials_seen.append(trial)
         if ctx.part:
             saved.parent.mkdir(parents=True, exist_ok=True)
-            saved.write_text(json.dumps(trials_seen))
+            saved.write_text(json.dumps(dict(trials=trials_seen, failures=outcome.failures)))
             outcome.note("part %d/%d: %d trials saved in %s" % (index, total, len(trials_seen),
                                                                 saved))
             return outcome
@@ -1235,9 +1263,7 @@ def test_sweep(ctx, wideband=False, count=SWEEP_COUNT, name=None):
             worst_ratio = max(worst_ratio, abs(trial["error"]))
             ratio_bad += abs(trial["error"]) > model.POWER_TOL_DB
         if not same:
-            misses.append("%s: record cell %d index %d, model cell %d index %d" % (
-                trial["label"], trial["record"][0], trial["record"][1], trial["model"][0],
-                trial["model"][1]))
+            misses.append(trial)
     if trials < count:
         outcome.fail("only %d of %d trials produced an OK record" % (trials, count))
     share = agree / trials if trials else 0.0
@@ -1256,10 +1282,18 @@ def test_sweep(ctx, wideband=False, count=SWEEP_COUNT, name=None):
     if ratio_bad:
         outcome.fail("%d trials with peak-to-floor ratio off by more than %.1f dB" % (
             ratio_bad, model.POWER_TOL_DB))
-    if misses:
-        outcome.note("misses:")
-        for line in misses:
-            outcome.note("  " + line)
+    for trial in misses:
+        try:
+            result = miss.analyse(trial)
+        except Exception as error:  # an analysis that cannot run fails the sweep
+            outcome.fail("miss analysis of %s: %s: %s" % (trial["label"], type(error).__name__,
+                                                          error))
+            continue
+        for line in miss.describe(trial, result):
+            outcome.note(line)
+        outcome.figure("detection_miss %s %s prn %d gap %.5f dB resolution %.5f dB, %s" % (
+            "wb" if wideband else "nb", trial["label"].split(":")[0], trial["prn"],
+            result["gap"], result["resolution"], result["cause"]))
     return outcome
 
 
@@ -2196,8 +2230,10 @@ TESTS = [
     ("wb_schedule", test_wb_schedule, False, "wideband T = 4, 5 and a stored T = 1"),
     ("wb_sweep", lambda ctx: test_sweep(ctx, True, WB_SWEEP_COUNT), True,
      "wideband detection sweep, %d trials" % WB_SWEEP_COUNT),
-    ("wb_sweep_long", lambda ctx: test_sweep(ctx, True, SWEEP_COUNT, "wb_sweep_long"), True,
-     "wideband detection sweep, %d trials" % SWEEP_COUNT),
+    ("wb_sweep_long", lambda ctx: test_sweep(ctx, True, SWEEP_COUNT, "wb_sweep_long",
+                                             WB_SWEEP_COUNT), True,
+     "wideband detection sweep, %d trials, the first %d those of wb_sweep" % (SWEEP_COUNT,
+                                                                             WB_SWEEP_COUNT)),
 ]
 
 # Capture and snapshot tests live in their own file and use the helpers above
