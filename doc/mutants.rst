@@ -129,12 +129,13 @@ at most 4. Every build goes through one ccache folder,
 ``$AQ_BUILD/mutants/ccache``, so a mutant recompiles only the C++ files that
 its change touches.
 
-In ``make ci`` the rows run as ten parts, ``mutants.1`` to ``mutants.10``
-(``scripts/mutants.py run --part K/10``), which the test runner spreads over
-the cores. A part takes whole tests, so each baseline runs once, and the parts
-are balanced by their number of rows and baselines. The entry ``mutants``
-(``scripts/mutants.py report --parts 10``) then gives the verdict over the
-results of all parts.
+The mutant runs are not part of ``make ci``. The 30 rows and their 16
+baselines rebuild and rerun whole tests, which costs more processor time
+than the rest of the suite, so CI would not fit its time on two cores.
+``scripts/mutants.py run --part K/N`` runs one part of the rows, each part
+taking whole tests so that each baseline runs once, and
+``scripts/mutants.py report --parts N`` gives the verdict over the results of
+all parts.
 
 Most tests are those of the unit runners. Table 4 lists the other tests that
 rows name, for the shared wrappers and for rows that no runner test could

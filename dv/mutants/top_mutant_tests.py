@@ -109,6 +109,7 @@ def main():
     args.batches = 1
     args.speed_blocks = list(top.SPEED_BLOCKS)
     args.standin = []
+    args.no_coverage = False
     ctx = top.Context(args)
 
     failed = 0
