@@ -194,9 +194,9 @@ in total.
 3. Results
 ==========
 
-Table 6 lists the rows and their results in the last complete run, the
-``mutants`` entry of ``make ci`` run by ``.ci/run`` in a clean clone with four
-jobs. All 30 rows were killed, and none is waived.
+Table 6 lists the rows and their results in the last complete run,
+``python3 scripts/mutants.py run --jobs 2`` on a clean clone. All 30 rows
+were killed, and none is waived.
 
 .. table:: Table 6. Mutants and results
 
@@ -235,11 +235,8 @@ jobs. All 30 rows were killed, and none is waived.
    31  Store      datapath  stuck_at_zero           aq_store_mult.sv:41                  basic           killed
    ==  =========  ========  ======================  ===================================  ==============  ================
 
-That run took 1,037 s of wall time with four jobs on 8 cores, alongside the
-other tests of ``make ci``. Rows 5 to 8 and 30 were planted and run again on
-their own after the kernel pipelines moved into ``aq_xf_kernel_pipe`` and the
-shift views of the store were indexed by unsigned bits, and each was killed
-by its test.
+That run took 2,756 s of wall time with two jobs, on six cores that other
+builds shared.
 
 3.1 Survivors
 -------------

@@ -77,25 +77,31 @@ make ci
 
 It runs lint (Verilator `-Wall` and slang on both builds), elaboration
 (Yosys with `read_slang`, no latch, loop, undriven or multiply driven net), and
-every test of `dv/testlist.txt` (unit and top-level testbenches, the proofs,
-the mutants and coverage), and it ends with the line `N passed, N failed`.
-`.ci/run` checks and installs the tools and then calls `make ci`. `make lint`,
-`make elab`, `make test`, `make mutants`, `make coverage` and `make formal`
-run the parts.
+every test of `dv/testlist.txt` (unit and top-level testbenches, the proofs
+and coverage), and it ends with the line `N passed, N failed`. `.ci/run`
+checks and installs the tools and then calls `make ci`. `make lint`,
+`make elab`, `make test`, `make coverage` and `make formal` run the parts.
+The mutant runs (`make mutants`) are not part of `make ci` (see the known
+issues).
 
 `dv/run_tests.py` runs as many entries at once as there are usable cores
 (`nproc`, or `JOBS=N`), in list order, so the longest entries are listed
-first. Every simulation runs once, on a build with assertions and coverage
-on. `make test` leaves the coverage data of each entry in
-`build/coverage/data`, and `make coverage` (also the last entry of the list)
-reports from that data and fails when it is missing. The top-level tests
-share one model per build, which the entries `top_build_nb` and
-`top_build_wb` compile into `build/models/top` before the tests that wait for
-them. The sweeps run as four parts each (`top_sweep.1` to `top_sweep.4`) and
-a combining entry that checks all their trials, and the mutants run as ten
-parts and a combining entry `mutants`. A listed known failure
-(`dv/known_failures.txt`) is reported as XFAIL on the closing lines and does
-not fail the run.
+first, and prints the wall time and processor time of each entry and of the
+whole run. Every simulation runs once, with assertions on. The top-level
+tests share one model per build, which the entries `top_build_nb` and
+`top_build_wb` compile with coverage into `build/models/top` before the tests
+that wait for them. Coverage halves the simulation speed, so the sweeps and
+the long speed runs (`top_sweep.*`, `top_wb_sweep.*`, `top_speed_long`,
+`top_wb_t15`), whose paths the other tests also take, run on models without
+coverage (`top_build_nb_plain`, `top_build_wb_plain`). `make test` leaves the
+coverage data of every other simulating entry in `build/coverage/data`, and
+`make coverage` (also the last entry of the list) reports from that data and
+fails when it is missing. The sweeps run as four parts each (`top_sweep.1`
+to `top_sweep.4`) and a combining entry that checks all their trials. A
+listed known failure (`dv/known_failures.txt`) is reported as XFAIL on the
+closing lines and does not fail the run.
+
+CI_TIMES
 
 A new test is one line of `dv/testlist.txt`: a name and a command. A
 top-level test takes the form
@@ -114,7 +120,8 @@ Icarus Verilog, Python 3 with NumPy, GNU make, g++ and ccache.
 
 ## Measured results
 
-Each figure names the test of `make test` that measured it.
+Each figure names the entry of `dv/testlist.txt` or the make target that
+measured it.
 
 | Figure | Measured | Target | Test |
 | --- | --- | --- | --- |
@@ -133,7 +140,7 @@ Each figure names the test of `make test` that measured it.
 | Ordered, exactly-once job records (job intake unit, abstract neighbours) | proved, k-induction | proof | `formal_sequencer` |
 | Line and branch coverage of the RTL, whole design | 98.8 % and 98.5 % | 90 % | `coverage` |
 | Lowest unit coverage (host lines, detect branches) | 96.9 % and 96.7 % | 90 % | `coverage` |
-| Mutants killed, 30 rows over every unit, half in control logic | 30 of 30, none waived | every row killed or waived, at most two waived | `mutants` |
+| Mutants killed, 30 rows over every unit, half in control logic | 30 of 30, none waived | every row killed or waived, at most two waived | `make mutants` |
 
 The narrowband sweep misses one of 200 trials (PRN 30 of snapshot 3011, where
 the record names cell 25 and the model cell 7), which the test prints. The transform counts are checked in order, kind, epoch and offset
@@ -188,6 +195,7 @@ Each line is a failing test, a missed target or a feature not yet built.
 - The specification allows a stored spectrum to make its block available after
   the block has left the snapshot ring. The sequencer reuses stored spectra
   that way only when 2T <= S.
-- The run time of `make ci` with shared runs has not been measured on eight
-  cores. The requirement is about 30 minutes there and well inside
-  120 minutes on two cores.
+- The mutant runs are not part of `make ci`. The 30 rows and their 16
+  baselines rebuild and rerun whole tests, which would take `make ci` past its
+  time on two cores. `make mutants` runs them (30 of 30 killed in its last
+  run), and CI does not check them on each landing.
