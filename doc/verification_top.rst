@@ -283,8 +283,9 @@ reach fails that test.
                                                          transform order
    Detection agreement       sweep               NB      Peak position agreement, ratio within 0.1 dB,   200 trials at 40 dB-Hz, 4 codes per
                                                          transform order                                 snapshot
-   Wideband detection        wb_sweep,           WB      As sweep                                        40 or 200 trials at 40 dB-Hz, 4 codes per
-                             wb_sweep_long                                                               snapshot
+   Wideband detection        wb_sweep,           WB      As sweep                                        40 trials, or 200 in five groups of 40 of
+                             wb_sweep_long                                                               which the first is that of wb_sweep, at
+                                                                                                         40 dB-Hz, 4 codes per snapshot
    Search speed              speed, speed_long   NB      Cycles per code per block at T = 1, 8, 9, 16    T above S (17) and T = 64
                                                          and 17, and at T = 64
    Transform schedule        speed, speed_long   NB      Transform order of Table 5 at T = 1, 8, 9, 16,  T between S/2 and S, T between S and 2S,
@@ -373,6 +374,8 @@ argument ``long``.
                                        wb_sweep_long       in sweep and wb_sweep_long, 40 in wb_sweep)
    peak_to_floor_error_worst           sweep, wb_sweep,    Within 0.1 dB on every trial
                                        wb_sweep_long
+   detection_miss                      sweep, wb_sweep,    None, one line per miss with the model's gap,
+                                       wb_sweep_long       the resolution and the cause (section 8)
    transform_sqnr_worst, per kind      every test          At least 50 dB
    transform_cycles_worst, per kind    every test          At most 6,000 (NB) or 27,500 (WB) clocks
    data_transforms,                    Table 5             Equal to the replay, printed beside it and
@@ -382,18 +385,85 @@ argument ``long``.
 The requirement sets the agreement target on 200 trials. ``wb_sweep`` applies
 the same 99 % to 40 trials, where it allows no miss, so it is a quicker and
 stricter screen than ``wb_sweep_long``, not a measurement of the requirement.
+The 200 trials of ``wb_sweep_long`` are drawn in five groups of 40 on the
+seeds 2024 to 2028, and the first group is exactly the trials of
+``wb_sweep``. ``make wb-sweep-200`` runs them in 20 parts of one simulation
+each and then the combining run, which fails when a part left no trials or
+saved failures.
 
 A search is timed from the DESC_PROD write to the write response of its
 record, with all of its blocks captured beforehand and none of its spectra
 stored, and divided by T.
 
-8. Running the tests
+8. Detection misses
+===================
+
+A miss is a sweep trial whose record names another grid position than the
+model's peak. The sweep keeps the transform dump and the block of every job
+that misses, and the run that checks the sweep's trials (the combining run
+when the sweep runs in parts) follows the two positions through the design
+with ``dv/top/aq_miss.py``. Every sweep job has T = 1, so the design's value
+at a position is the power of one correlation output.
+
+The model's gap is the model's value at its own peak over its value at the
+record's peak, in dB. The two values are then formed again after each stage
+of Table 9 from the design's own numbers at that stage, which are found in
+the dump by their inputs, with every later stage computed in float64. The
+gap after the last stage is the design's own, and the stage that lowers the
+gap most is the one that moves the choice.
+
+.. table:: Table 9. Stages of the miss analysis
+
+   ========================  ====================================================
+   Stage                     Design's numbers taken
+   ========================  ====================================================
+   Wipe-off and code input   Inputs of the data and code transforms
+   Data and code transforms  Their 20-bit outputs with the output exponents
+   Stored spectra            round(v / 16) of those outputs, clipped at 2^15 - 1
+   Product scaling           Input of the correlation transform
+   Correlation transform     Its output
+   Power rounding            The power word after 15 bits are dropped
+   Record                    PEAK of the record at the record's position
+   ========================  ====================================================
+
+The resolution is the rms error of the gap that the rounding of the stored
+spectra and of the power word gives at the two positions. Each rounding is
+taken as uniform over one step, so a stored spectrum of step q adds q^2 / 6
+of error power to every product term, an output error of power E moves a
+value P by sqrt(2 E / P) in relative terms, and the power word adds its step
+over sqrt(12). A miss is a near-tie when the model's gap is below three times
+the resolution and the design's own values also favour the record's
+position. Any other miss is an arithmetic difference in the design, at the
+stage that lowers the gap most, or at the peak search when the design's own
+values favour the model's position.
+
+Table 10 lists the misses of the runs that finished, with the model's gap,
+the resolution and the gap after the wipe-off and after the last stage. Both
+misses are near-ties. In both, the wipe-off input moves the gap most, through
+the phase rounding of the 1,024-entry carrier table that the specification
+prescribes, and each later stage moves it by no more than about the
+resolution. Neither miss points to an arithmetic fault of the design.
+
+.. table:: Table 10. Misses
+
+   =====  ==================  ===========  ===========  ==========  ==========  ==========  ==========  ========  ====================
+   Build  Trial               Record       Model        Model gap   Resolution  After       Design's    Cause     Run
+                              cell, index  cell, index  (dB)        (dB rms)    wipe-off    gap (dB)
+                                                                                (dB)
+   =====  ==================  ===========  ===========  ==========  ==========  ==========  ==========  ========  ====================
+   NB     Snapshot 3011,      25, 3,021    7, 3,396     0.00187     0.00068     -0.00230    -0.00185    Near-tie  ``sweep --part 4/4``
+          PRN 30                                                                                                  and ``--combine 4``
+   WB     Snapshot 2000,      29, 15,586   40, 2,682    0.00028     0.00063     -0.00040    -0.00078    Near-tie  ``wb-sweep-200``,
+          PRN 46                                                                                                  part 3
+   =====  ==================  ===========  ===========  ==========  ==========  ==========  ==========  ========  ====================
+
+9. Running the tests
 ====================
 
 The tests build the testbench once per build under ``build/top_verify`` with
-Verilator. Table 9 gives the commands.
+Verilator. Table 11 gives the commands.
 
-.. table:: Table 9. Commands
+.. table:: Table 11. Commands
 
    ===================================================  ==============================================
    Command                                              Runs
@@ -402,6 +472,8 @@ Verilator. Table 9 gives the commands.
    ``dv/top/run_top_tests.py long``                     The long wideband tests
    ``dv/top/run_top_tests.py sweep --count 200``        The sweep with a given number of trials
    ``dv/top/run_top_tests.py wb_sweep``                 The short wideband sweep of 40 trials
+   ``make -j3 wb-sweep-200``                            ``wb_sweep_long`` in 20 parts, three at a
+                                                        time, and its combining run
    ``dv/top/run_top_tests.py --list``                   The list of tests
    ``dv/top/run_top_tests.py sweep --part 2/4``         Every fourth batch of the sweep from the
                                                         second, with its trials saved
@@ -421,8 +493,8 @@ sweeps run as four parts and a combining entry. A test that is expected to
 fail is listed by its entry name in ``dv/known_failures.txt`` with its reason,
 still runs, and is reported as XFAIL by ``dv/run_tests.py``.
 
-9. Questions on the specification
-=================================
+10. Questions on the specification
+==================================
 
 The tests take the following readings where the interface specification
 leaves a choice. They are avoided by the stimulus where possible.

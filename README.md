@@ -97,6 +97,15 @@ parts and a combining entry `mutants`. A listed known failure
 (`dv/known_failures.txt`) is reported as XFAIL on the closing lines and does
 not fail the run.
 
+`make -j3 wb-sweep-200` runs the wideband sweep over the 200 trials of the
+requirement, outside `make ci`. The trials are drawn in five groups of 40, and
+the first group is exactly the 40 trials of `top_wb_sweep`. The target runs 20
+parts of one simulation each, as many at once as `-j` allows, with their logs
+in `build/top/wb_sweep_long.K.log`, and then a combining run that fails when a
+part left no trials or saved failures. A part of 8 trials took 552 to 587
+CPU-seconds and a part of 12 took 755 to 855, about 69 CPU-seconds per
+trial, so the 200 trials take about 3.8 CPU-hours.
+
 A new test is one line of `dv/testlist.txt`: a name and a command. A
 top-level test takes the form
 
@@ -114,7 +123,8 @@ Icarus Verilog, Python 3 with NumPy, GNU make, g++ and ccache.
 
 ## Measured results
 
-Each figure names the test of `make test` that measured it.
+Each figure names the test of `make test`, or the make target, that
+measured it.
 
 | Figure | Measured | Target | Test |
 | --- | --- | --- | --- |
@@ -129,6 +139,8 @@ Each figure names the test of `make test` that measured it.
 | Peak-cell agreement with the float64 model, 200 scenarios at 40 dB-Hz, narrowband | 99.50 % | at least 99 % | `top_sweep` |
 | Worst peak-to-floor ratio error in the same sweep | 0.0080 dB | at most 0.1 dB | `top_sweep` |
 | Peak-cell agreement, 40 scenarios at 40 dB-Hz, wideband | 97.50 % (one miss) | at least 99 % | `top_wb_sweep` |
+| Peak-cell agreement, 200 scenarios at 40 dB-Hz, wideband | not measured in full, 98.91 % (one miss) over the 92 trials of the 9 parts of 20 that had finished | at least 99 % | `make wb-sweep-200` |
+| Model's gap and resolution at each miss, narrowband and wideband | 0.00187 dB against 0.00068 dB rms, 0.00028 dB against 0.00063 dB rms, both near-ties | none | `sweep --part 4/4` with `--combine 4`, `make wb-sweep-200` |
 | Bank-conflict freedom of every pass type, 8 x 25, 8 x 125, 32 x 25 | proved, k-induction | proof | `formal_transform` |
 | Ordered, exactly-once job records (job intake unit, abstract neighbours) | proved, k-induction | proof | `formal_sequencer` |
 | Line and branch coverage of the RTL, whole design | 98.8 % and 98.5 % | 90 % | `coverage` |
@@ -136,7 +148,18 @@ Each figure names the test of `make test` that measured it.
 | Mutants killed, 30 rows over every unit, half in control logic | 30 of 30, none waived | every row killed or waived, at most two waived | `mutants` |
 
 The narrowband sweep misses one of 200 trials (PRN 30 of snapshot 3011, where
-the record names cell 25 and the model cell 7), which the test prints. The transform counts are checked in order, kind, epoch and offset
+the record names cell 25 and the model cell 7), and the wideband sweep one of
+its 40 (PRN 46 of snapshot 2000, cell 29 against the model's cell 40). The
+sweeps follow every miss through the design's stages and print the model's
+gap between the two positions and the resolution that the rounding of the
+stored spectra and of the power word gives there. Both misses are near-ties,
+with gaps below three times that resolution, and in both the carrier table's
+phase rounding in the wipe-off moves the gap most. Section 8 of
+`doc/verification_top.rst` gives the method and the figures. The narrowband
+figures come from a rerun of the sweep part that holds snapshot 3011
+(`sweep --part 4/4`, 838 CPU-seconds for its 48 trials).
+
+The transform counts are checked in order, kind, epoch and offset
 against a replay of the specified schedule. For S < T < 2S the plan's table
 gives only an upper bound (102 data transforms at T = 17), and the design
 does fewer (42) because it reuses tagged slots.
@@ -172,10 +195,15 @@ Each line is a failing test, a missed target or a feature not yet built.
   `formal_seq_saturated` checks only the sequencer's part, that a record
   carries SATURATED when the loop or detect flag was set.
 - `top_wb_sweep` (failing, listed in `dv/known_failures.txt`): the wideband sweep
-  agrees with the model on 97.5 % of its 40 trials, below the 99 % target. The
-  one miss is a noise peak 0.0003 dB below the model's peak in another cell,
-  within the record tolerance. The 200-trial version (`wb_sweep_long`) is not
-  part of `make ci` and has not completed a run.
+  agrees with the model on 97.5 % of its 40 trials, below the 99 % target,
+  which allows no miss in 40 trials. The one miss (PRN 46 of snapshot 2000) is
+  a near-tie, a model gap of 0.00028 dB against a resolution of 0.00063 dB rms
+  at the peak, and it lies within the record tolerance.
+- The wideband agreement over the 200 trials of the requirement
+  (`make wb-sweep-200`) has not been measured in full. Nine of the 20 parts
+  have finished, with 92 trials, the one miss of `top_wb_sweep` and a worst
+  peak-to-floor ratio error of 0.0085 dB. Part 2 and parts 11 to 20 have not
+  finished, and the combining run cannot pass until they have.
 - Timing is met before placement only. The repository has no layout target,
   place and route and gate-level simulation have not been run, and the setup
   margin of 28.4 ps leaves little room for wire loads.
