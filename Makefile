@@ -90,6 +90,7 @@ clean:
 # Each part is one simulation of 8 or 12 trials, and make -j sets how many run
 # at once. A failing part does not stop the others, because its failures are
 # saved with its trials and fail the combining run, as does a missing part.
+# The parts run on the wideband model without coverage, as in make ci.
 WB_SWEEP_PARTS := 20
 WB_SWEEP_DIR    = $(BUILD)/top/wb_sweep_long
 WB_SWEEP_STEPS := $(addprefix wb-sweep-200.,$(shell seq $(WB_SWEEP_PARTS)))
@@ -105,7 +106,7 @@ $(WB_SWEEP_STEPS): wb-sweep-200.%:
 	@echo "wb_sweep_long part $*/$(WB_SWEEP_PARTS)"
 	@TIMEFORMAT="CPU %U s user, %S s system, %R s elapsed"; \
 	  { time $(PYTHON) dv/top/run_top_tests.py wb_sweep_long --part $*/$(WB_SWEEP_PARTS) \
-	      --build-dir $(WB_SWEEP_DIR).$* --jobs 1; } > $(WB_SWEEP_DIR).$*.log 2>&1 || true
+	      --build-dir $(WB_SWEEP_DIR).$* --no-coverage --jobs 1; } > $(WB_SWEEP_DIR).$*.log 2>&1 || true
 	@tail -3 $(WB_SWEEP_DIR).$*.log
 
 # =============================================================================
