@@ -87,20 +87,30 @@ clean:
 # Synthesis and mutants
 # =============================================================================
 # make synth runs the OpenROAD flow scripts in $FLOW_HOME up to synthesis and
-# times the netlist at the slow corner. SYN_TOP, SYN_FLIST and SYN_PARAMS
-# select another top, for example a unit through its flat-port shell:
+# times the netlist at the slow corner. SYN_BUILD selects the narrowband (nb)
+# or wideband (wb) aq_top, with its file list, WIDEBAND value and fe_clk
+# period (5 MHz or 20 MHz). SYN_TOP, SYN_FLIST and SYN_PARAMS select another
+# top, for example a unit through its flat-port shell:
 #   make synth SYN_TOP=aq_transform_flat SYN_FLIST=syn/aq_syn_units.f \
 #              SYN_PARAMS="N1=8 R5_DIGITS=4"
-SYN_TOP    ?= aq_top
-SYN_FLIST  ?= syn/aq_syn_nb.f
-SYN_PARAMS ?= WIDEBAND=0
-SYN_ROOT   ?= $(CURDIR)
-SYN_CORES  ?= $(shell nproc 2>/dev/null || echo 1)
-SYN_WORK    = $(abspath $(BUILD))/syn/$(SYN_TOP)
-SYN_FLOW    = $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile \
-              DESIGN_CONFIG=$(CURDIR)/syn/config.mk WORK_HOME=$(SYN_WORK) \
-              NUM_CORES=$(SYN_CORES) SYN_ROOT=$(abspath $(SYN_ROOT)) \
-              SYN_TOP=$(SYN_TOP) SYN_FLIST=$(SYN_FLIST) SYN_PARAMS="$(SYN_PARAMS)"
+SYN_BUILD         ?= nb
+SYN_PARAMS_nb     := WIDEBAND=0
+SYN_PARAMS_wb     := WIDEBAND=1
+SYN_FE_PERIOD_nb  := 200000
+SYN_FE_PERIOD_wb  := 50000
+
+SYN_TOP       ?= aq_top
+SYN_FLIST     ?= syn/aq_syn_$(SYN_BUILD).f
+SYN_PARAMS    ?= $(SYN_PARAMS_$(SYN_BUILD))
+SYN_FE_PERIOD ?= $(SYN_FE_PERIOD_$(SYN_BUILD))
+SYN_ROOT      ?= $(CURDIR)
+SYN_CORES     ?= $(shell nproc 2>/dev/null || echo 1)
+SYN_WORK       = $(abspath $(BUILD))/syn/$(SYN_TOP)_$(SYN_BUILD)
+SYN_FLOW       = $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile \
+                 DESIGN_CONFIG=$(CURDIR)/syn/config.mk WORK_HOME=$(SYN_WORK) \
+                 NUM_CORES=$(SYN_CORES) SYN_ROOT=$(abspath $(SYN_ROOT)) \
+                 SYN_TOP=$(SYN_TOP) SYN_FLIST=$(SYN_FLIST) SYN_PARAMS="$(SYN_PARAMS)" \
+                 SYN_FE_PERIOD=$(SYN_FE_PERIOD)
 SYN_FIGURES = 'standard cells' 'area' 'worst setup slack' 'setup TNS'
 
 # Sizes of the builds' arrays over 4,096 bits, and uneven tilings
