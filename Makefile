@@ -141,6 +141,26 @@ synth:
 	    { echo "synth: no $$figure figure in $(SYN_WORK).report.log"; exit 1; }; \
 	done
 
+# -----------------------------------------------------------------------------
+# Gate level
+# -----------------------------------------------------------------------------
+# Both run on the narrowband netlist that make synth leaves, with the ASAP7
+# cell models of the flow and the macro models in syn/models. gate-reset
+# starts the netlist from X in Icarus Verilog and checks that every output and
+# the control registers of dv/gate/reset_registers.txt are known after reset.
+# gate-top runs top-level tests on the netlist in Verilator.
+GATE_NETLIST ?= $(abspath $(BUILD))/syn/aq_top_nb/results/asap7/aq_top/base/1_2_yosys.v
+GATE_TESTS   ?= registers basic
+
+.PHONY: gate-reset gate-top
+
+gate-reset:
+	$(PYTHON) scripts/gate_reset.py $(GATE_NETLIST) $(BUILD)/gate/reset
+
+gate-top:
+	$(PYTHON) dv/top/run_top_tests.py $(GATE_TESTS) --gate $(GATE_NETLIST) \
+	  --build-dir $(BUILD)/gate/top --jobs 1
+
 # Tiled ASAP7 RAMs: lint, and a run against the behavioral wrappers
 lint-asap7:
 	@$(foreach entry,$(ASAP7_RAM_TOPS),echo "lint $(entry)" && \
