@@ -19,9 +19,9 @@ RAM_MODELS = ["syn/models/fakeram7_2048x39.sv", "syn/models/fakeregfile_128x64.s
 TESTBENCH = "dv/gate/tb_gate_reset.sv"
 REGISTER_LIST = "dv/gate/reset_registers.txt"
 
-# Flip-flop instance and the net on its QN pin
+# Flip-flop instance and its output pin, Q or QN
 INSTANCE = re.compile(r"^\s*(DFF\w+_ASAP7_75t_R)\s+(\\\S+|\w+)\s*\((.*?)\);", re.S | re.M)
-QN_PIN = re.compile(r"\.QN\s*\(")
+OUTPUT_PIN = re.compile(r"\.(QN?)\s*\(")
 
 
 def registers():
@@ -35,9 +35,10 @@ def registers():
 
 def flops(netlist):
     found = []
-    for cell, name, pins in INSTANCE.findall(netlist.read_text()):
-        if QN_PIN.search(pins):
-            found.append((cell, name.lstrip("\\")))
+    for _, name, pins in INSTANCE.findall(netlist.read_text()):
+        pin = OUTPUT_PIN.search(pins)
+        if pin:
+            found.append((name.lstrip("\\"), pin.group(1)))
     return found
 
 
@@ -50,9 +51,9 @@ def matcher(register):
 def write_checks(path, matched):
     lines = []
     for register, names in matched:
-        for name in names:
+        for name, pin in names:
             label = "%s (%s)" % (register, name)
-            lines.append('      `AQ_KNOWN("%s", dut.\\%s .QN, when);' % (label[:96], name))
+            lines.append('      `AQ_KNOWN("%s", dut.\\%s .%s, when);' % (label[:96], name, pin))
     path.write_text("\n".join(lines) + "\n")
 
 
@@ -79,7 +80,7 @@ def main():
     missing = []
     for register in registers():
         pattern = matcher(register)
-        names = [name for _, name in all_flops if pattern.search(name)]
+        names = [(name, pin) for name, pin in all_flops if pattern.search(name)]
         if names:
             matched.append((register, names))
         else:
