@@ -378,6 +378,14 @@ class Host:
 TB_FILES = ["dv/top/aq_tb_pkg.sv", "dv/top/aq_tb_axi_mem.sv", "dv/top/aq_tb_frontend.sv",
             "dv/top/aq_tb_xf_monitor.sv", "dv/top/tb_top.sv"]
 
+# Gate-level runs leave out the transform monitor, which binds into RTL
+# hierarchy that a netlist no longer has, and the bound checkers
+GATE_TB_FILES = [f for f in TB_FILES if not f.endswith("aq_tb_xf_monitor.sv")]
+GATE_CELL_FILES = ["asap7sc7p5t_SIMPLE_RVT_TT_201020.v", "asap7sc7p5t_AO_RVT_TT_201020.v",
+                   "asap7sc7p5t_OA_RVT_TT_201020.v", "asap7sc7p5t_INVBUF_RVT_TT_201020.v",
+                   "asap7sc7p5t_SEQ_RVT_TT_220101.v", "empty.v"]
+GATE_RAM_MODELS = ["syn/models/fakeram7_2048x39.sv", "syn/models/fakeregfile_128x64.sv"]
+
 
 def file_list(path, seen=None):
     seen = set() if seen is None else seen
@@ -411,11 +419,25 @@ def design_sources(standin=None):
 
 
 class Builder:
-    def __init__(self, root, standin=None):
+    def __init__(self, root, standin=None, gate=None):
         self.root = root
         self.standin = standin
+        self.gate = gate
         self.built = {}
         self.lock = threading.Lock()
+
+    # Netlist, ASAP7 cell models from the flow's platform folder and macro models
+    def gate_sources(self):
+        cells = Path(os.environ.get("FLOW_HOME", "")) / "platforms" / "asap7" / "verilog" \
+            / "stdcell"
+        models = [str(cells / name) for name in GATE_CELL_FILES]
+        missing = [m for m in models if not Path(m).exists()]
+        if not os.environ.get("FLOW_HOME") or missing:
+            raise BuildError("ASAP7 cell models not found (FLOW_HOME %r)" %
+                             os.environ.get("FLOW_HOME"))
+        if not self.gate.exists():
+            raise BuildError("netlist %s not found, run make synth first" % self.gate)
+        return ["rtl/pkg/aq_pkg.sv", str(self.gate)] + models + GATE_RAM_MODELS
 
     def executable(self, build):
         with self.lock:
@@ -424,9 +446,15 @@ class Builder:
     def _executable(self, build):
         if build.name in self.built:
             return self.built[build.name]
-        folder = self.root / ("tb_" + build.name + ("_standin" if self.standin else ""))
+        folder = self.root / ("tb_" + build.name + ("_standin" if self.standin else "")
+                              + ("_gate" if self.gate else ""))
         folder.mkdir(parents=True, exist_ok=True)
-        sources = design_sources(self.standin) + TB_FILES
+        if self.gate:
+            sources = self.gate_sources() + GATE_TB_FILES
+            tb_count = len(GATE_TB_FILES)
+        else:
+            sources = design_sources(self.standin) + TB_FILES
+            tb_count = len(TB_FILES)
         missing = [s for s in sources if not (REPO / s).exists()]
         if missing:
             raise BuildError("missing sources: %s" % ", ".join(missing))
@@ -437,7 +465,11 @@ class Builder:
                    "--top-module", "tb_top", "-GWIDEBAND=%d" % int(build.wideband),
                    "-MAKEFLAGS", "OPT_FAST=-O2 OPT_SLOW=-O1 OPT_GLOBAL=-O2",
                    "--Mdir", str(folder / "obj"), "-o", "tb_top"]
-        if (REPO / "rtl" / "lint" / "aq_lint.vlt").exists():
+        if self.gate:
+            if build.wideband:
+                raise BuildError("the gate-level netlist is of the narrowband build")
+            command += ["+define+AQ_GATE", "-Wno-SPECIFYIGN"]
+        elif (REPO / "rtl" / "lint" / "aq_lint.vlt").exists():
             command.insert(1, "rtl/lint/aq_lint.vlt")
         digest = hashlib.sha256(" ".join(command + sources).encode())
         for source in sources:
@@ -445,7 +477,7 @@ class Builder:
         stamp = folder / "stamp"
         exe = folder / "obj" / "tb_top"
         if not (stamp.exists() and exe.exists() and stamp.read_text() == digest.hexdigest()):
-            print("BUILD %s (%d design files)" % (build.name, len(sources) - len(TB_FILES)),
+            print("BUILD %s (%d design files)" % (build.name, len(sources) - tb_count),
                   flush=True)
             started = time.time()
             result = subprocess.run(command + sources, cwd=REPO, capture_output=True, text=True)
@@ -523,6 +555,11 @@ class Case:
             self.expect(job)
         self.case.write_expected([j.expected for j in host.jobs])
 
+        # WAITXF counts transforms through the monitor, which a netlist run lacks
+        if self.ctx.gate and any(line.split()[0] == "WAITXF" for line in host.lines):
+            outcome.fail("WAITXF needs the transform monitor, which the gate-level run leaves out")
+            return False
+
         try:
             exe = self.ctx.builder.executable(self.build)
         except BuildError as error:
@@ -566,7 +603,11 @@ class Case:
             outcome.fail("unparsed log line: %s" % line)
 
         self.check_memory_traffic(outcome)
-        self.check_transforms(outcome, expect_transforms)
+        if self.ctx.gate:
+            outcome.note("%s: gate level, transform monitor left out, transforms not checked" %
+                         self.name)
+        else:
+            self.check_transforms(outcome, expect_transforms)
         return True
 
     def check_memory_traffic(self, outcome):
@@ -699,6 +740,9 @@ class Case:
     def check_schedule(self, outcome, per_job=True):
         report = self.transforms
         build = self.build
+        if self.ctx.gate:
+            outcome.note("%s: gate level, transform schedule not checked" % self.name)
+            return
         if report is None:
             outcome.fail("schedule: no transform report")
             return
@@ -871,6 +915,7 @@ def check_schedule_model(outcome):
                                  ("swapped data", swapped, True)):
         probe = Outcome("schedule probe")
         fake = SimpleNamespace(transforms=SimpleNamespace(sequence=trial), build=build,
+                               ctx=SimpleNamespace(gate=None),
                                host=host, name="probe")
         Case.check_schedule(fake, probe)
         if bool(probe.failures) != failing:
@@ -2137,7 +2182,8 @@ class Context:
         self.root = args.build_dir
         self.case_root = args.build_dir / "cases"
         self.case_root.mkdir(parents=True, exist_ok=True)
-        self.builder = Builder(args.build_dir, args.standin)
+        self.gate = getattr(args, "gate", None)
+        self.builder = Builder(args.build_dir, args.standin, self.gate)
         self.seed = args.seed
         self.keep = args.keep
         self.count = args.count
@@ -2176,10 +2222,13 @@ def main():
     parser.add_argument("--keep", action="store_true", help="keep transform dumps")
     parser.add_argument("--standin", type=Path, action="append", default=[],
                         help="replace the RTL by behavioral files, to debug the testbench")
+    parser.add_argument("--gate", type=Path, default=None,
+                        help="run on this synthesized narrowband netlist instead of the RTL")
     args = parser.parse_args()
     args.jobs = max(1, min(args.jobs, 2))
     args.build_dir = args.build_dir.resolve()
     args.standin = [p.resolve() for p in args.standin]
+    args.gate = args.gate.resolve() if args.gate else None
 
     if args.list:
         for name, _, long_run, text in TESTS:

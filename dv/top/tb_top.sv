@@ -140,9 +140,14 @@ module tb_top
   assign s_axil_araddr  = drv_araddr;
   assign s_axil_rready  = drv_rready && rst_n;
 
+  // A synthesized netlist has its build fixed and no parameters left
+`ifdef AQ_GATE
+  aq_top dut (
+`else
   aq_top #(
       .WIDEBAND(WIDEBAND)
   ) dut (
+`endif
       .clk           (clk),
       .rst_n         (rst_n),
       .fe_clk        (fe_clk),
