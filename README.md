@@ -121,20 +121,61 @@ does fewer (42) because it reuses tagged slots.
 `make synth` runs the stock OpenROAD flow on ASAP7 up to a timing report at the
 slow corner, with the configuration and constraints in `syn/`. RAMs over 4,096
 bits are mapped to the platform's RAM macros by the wrappers when `AQ_ASAP7` is
-defined. Synthesis is not part of `make ci`. The figures below are from
-`make synth` on the full-size narrowband design as committed, before placement,
-with ideal clocks. The first run missed 600 MHz by 2,096 ps, mostly on the
-detect lane index, the transform multipliers and the store bank enables. Those
-paths were then pipelined or duplicated, and the second run meets the clock.
+defined. `SYN_BUILD` selects the narrowband (`nb`, the default) or wideband
+(`wb`) build, and the netlist and logs are left in `build/syn/aq_top_nb` or
+`build/syn/aq_top_wb`. Synthesis is not part of `make ci`.
 
-| Figure | First run | Second run | Target |
+The figures below are from `make synth` and `make synth SYN_BUILD=wb` on the
+full-size designs as committed, before placement, with ideal clocks. Paths
+from the reset ports are left out of the setup figures, because placement
+buffers the reset nets. An earlier narrowband run missed 600 MHz by 2,096 ps,
+mostly on the detect lane index, the transform multipliers and the store bank
+enables, and those paths were then pipelined or duplicated.
+
+| Figure | Narrowband, `make synth` | Wideband, `make synth SYN_BUILD=wb` | Target |
 | --- | --- | --- | --- |
-| Standard cells | 334,884 | 357,148 | none |
-| Macros | 400 | 405 (85 fakeram7_2048x39, 320 fakeregfile_128x64) | none |
-| Area | 420,687 um2 | 427,088 um2 (macros 377,780 um2) | none |
-| Worst setup slack at 600 MHz | -2,096 ps | +28.4 ps | 0 ps or better |
-| Failing endpoints | 4,679 | 0 | none |
+| Standard cells | 357,148 | 380,519 | none |
+| Macros | 405 (85 fakeram7_2048x39, 320 fakeregfile_128x64) | 413 (90 fakeram7_2048x39, 323 fakeregfile_128x64) | none |
+| Area | 427,088 um2 (macros 377,780 um2) | 448,588 um2 (macros 395,557 um2) | none |
+| Worst setup slack at 600 MHz | +28.4 ps | +115.3 ps | 0 ps or better |
+| Setup TNS | 0 ps, no failing endpoint | 0 ps, no failing endpoint | 0 ps |
 | Worst hold slack, fast corner, ideal clocks | -6.8 ps | -6.8 ps | repaired in layout |
+| Run time and peak memory | 53 min, 2.0 GB | 79 min, 2.2 GB | none |
+
+Run times are wall-clock times on a shared eight-core machine, with six cores
+allowed and other jobs running on them.
+
+## Gate-level simulation
+
+Two checks run on the narrowband netlist that `make synth` leaves, with the
+ASAP7 cell models of the flow and behavioral models of the two RAM macros in
+`syn/models`. Neither is part of `make ci`, and both need `FLOW_HOME` and a
+finished `make synth`.
+
+| Check | Target | Simulator | Result | Run time |
+| --- | --- | --- | --- | --- |
+| Reset from X | `make gate-reset` | Icarus Verilog | pass, 2,337 checks, none unknown | 14 min (compile 8 min, run 5.5 min), 4.0 GB |
+| Top-level tests `registers` and `basic` | `make gate-top` | Verilator | not finished, the Verilator build was still running after 80 min | none |
+
+The reset check starts every flip-flop and macro output at X, holds the inputs
+idle, and releases `rst_n` after 16 clocks and `fe_rst_n` after 4 front-end
+clocks. It then requires every output port of `aq_top` to be known at the
+release and over the next 64 clocks, and the flip-flops of the control
+registers in `dv/gate/reset_registers.txt` to be known at the release and at
+the end. The list holds 29 registers (96 flip-flops) of the sequencer, the host
+fetch, record and register units, the capture writer and packer, and the
+transform sequencer, and a listed name that matches no flip-flop fails the
+check. On copies of the testbench with one output (`m_axi_arvalid`) or one
+state bit (`u_sequencer.u_job.state[2]`) forced to X, the check failed as it
+should.
+
+`make gate-top` runs top-level tests (`GATE_TESTS`, by default `registers` and
+`basic`) on the netlist with the testbench of the RTL tests. The transform
+monitor and the bound checkers are left out, because they bind into RTL
+hierarchy that the netlist no longer has. The records are still compared with
+the float64 model, and the memory traffic, register port and interrupt checks
+stay on. The transform SQNR, span and schedule checks do not run at gate
+level, and a test that waits on the transform monitor (`WAITXF`) fails there.
 
 ## Known issues
 
@@ -152,8 +193,15 @@ Each line is a failing test, a missed target or a feature not yet built.
   within the record tolerance. The 200-trial version (`wb_sweep_long`) is not
   part of `make ci` and has not completed a run.
 - Timing is met before placement only. The repository has no layout target,
-  place and route and gate-level simulation have not been run, and the setup
-  margin of 28.4 ps leaves little room for wire loads.
+  place and route has not been run, and the narrowband setup margin of
+  28.4 ps leaves little room for wire loads.
+- `make gate-top` has not completed. Its Verilator build of the flat
+  narrowband netlist (357,148 cells) was still running after 80 minutes, and a
+  lint-only Verilator run of the same sources stayed in module inlining for
+  more than three minutes. No top-level test has passed on a netlist yet, and
+  the wideband netlist has not been simulated.
+- At gate level the transform monitor is not bound, so the transform SQNR,
+  span and schedule checks run on the RTL only.
 - The specification allows a stored spectrum to make its block available after
   the block has left the snapshot ring. The sequencer reuses stored spectra
   that way only when 2T <= S.
