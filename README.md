@@ -155,7 +155,7 @@ finished `make synth`.
 | Check | Target | Simulator | Result | Run time |
 | --- | --- | --- | --- | --- |
 | Reset from X | `make gate-reset` | Icarus Verilog | pass, 2,337 checks, none unknown | 14 min (compile 8 min, run 5.5 min), 4.0 GB |
-| Top-level tests `registers` and `basic` | `make gate-top` | Verilator | not finished, the Verilator build was still running after 80 min | none |
+| Top-level tests `registers` and `basic` | `make gate-top` | Verilator | not finished, the Verilator build was still running after 90 min | none |
 
 The reset check starts every flip-flop and macro output at X, holds the inputs
 idle, and releases `rst_n` after 16 clocks and `fe_rst_n` after 4 front-end
@@ -196,10 +196,11 @@ Each line is a failing test, a missed target or a feature not yet built.
   place and route has not been run, and the narrowband setup margin of
   28.4 ps leaves little room for wire loads.
 - `make gate-top` has not completed. Its Verilator build of the flat
-  narrowband netlist (357,148 cells) was still running after 80 minutes, and a
-  lint-only Verilator run of the same sources stayed in module inlining for
-  more than three minutes. No top-level test has passed on a netlist yet, and
-  the wideband netlist has not been simulated.
+  narrowband netlist (357,148 cells) was still running after 90 minutes.
+  Lint-only Verilator runs of the same sources, with and without
+  `-fno-inline`, stayed in the module inlining step for more than two minutes
+  each. No top-level test has passed on a netlist yet, and the wideband
+  netlist has not been simulated.
 - At gate level the transform monitor is not bound, so the transform SQNR,
   span and schedule checks run on the RTL only.
 - The specification allows a stored spectrum to make its block available after
