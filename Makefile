@@ -113,20 +113,30 @@ $(WB_SWEEP_STEPS): wb-sweep-200.%:
 # Synthesis and mutants
 # =============================================================================
 # make synth runs the OpenROAD flow scripts in $FLOW_HOME up to synthesis and
-# times the netlist at the slow corner. SYN_TOP, SYN_FLIST and SYN_PARAMS
-# select another top, for example a unit through its flat-port shell:
+# times the netlist at the slow corner. SYN_BUILD selects the narrowband (nb)
+# or wideband (wb) aq_top, with its file list, WIDEBAND value and fe_clk
+# period (5 MHz or 20 MHz). SYN_TOP, SYN_FLIST and SYN_PARAMS select another
+# top, for example a unit through its flat-port shell:
 #   make synth SYN_TOP=aq_transform_flat SYN_FLIST=syn/aq_syn_units.f \
 #              SYN_PARAMS="N1=8 R5_DIGITS=4"
-SYN_TOP    ?= aq_top
-SYN_FLIST  ?= syn/aq_syn_nb.f
-SYN_PARAMS ?= WIDEBAND=0
-SYN_ROOT   ?= $(CURDIR)
-SYN_CORES  ?= $(shell nproc 2>/dev/null || echo 1)
-SYN_WORK    = $(abspath $(BUILD))/syn/$(SYN_TOP)
-SYN_FLOW    = $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile \
-              DESIGN_CONFIG=$(CURDIR)/syn/config.mk WORK_HOME=$(SYN_WORK) \
-              NUM_CORES=$(SYN_CORES) SYN_ROOT=$(abspath $(SYN_ROOT)) \
-              SYN_TOP=$(SYN_TOP) SYN_FLIST=$(SYN_FLIST) SYN_PARAMS="$(SYN_PARAMS)"
+SYN_BUILD         ?= nb
+SYN_PARAMS_nb     := WIDEBAND=0
+SYN_PARAMS_wb     := WIDEBAND=1
+SYN_FE_PERIOD_nb  := 200000
+SYN_FE_PERIOD_wb  := 50000
+
+SYN_TOP       ?= aq_top
+SYN_FLIST     ?= syn/aq_syn_$(SYN_BUILD).f
+SYN_PARAMS    ?= $(SYN_PARAMS_$(SYN_BUILD))
+SYN_FE_PERIOD ?= $(SYN_FE_PERIOD_$(SYN_BUILD))
+SYN_ROOT      ?= $(CURDIR)
+SYN_CORES     ?= $(shell nproc 2>/dev/null || echo 1)
+SYN_WORK       = $(abspath $(BUILD))/syn/$(SYN_TOP)_$(SYN_BUILD)
+SYN_FLOW       = $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile \
+                 DESIGN_CONFIG=$(CURDIR)/syn/config.mk WORK_HOME=$(SYN_WORK) \
+                 NUM_CORES=$(SYN_CORES) SYN_ROOT=$(abspath $(SYN_ROOT)) \
+                 SYN_TOP=$(SYN_TOP) SYN_FLIST=$(SYN_FLIST) SYN_PARAMS="$(SYN_PARAMS)" \
+                 SYN_FE_PERIOD=$(SYN_FE_PERIOD)
 SYN_FIGURES = 'standard cells' 'area' 'worst setup slack' 'setup TNS'
 
 # Sizes of the builds' arrays over 4,096 bits, and uneven tilings
@@ -156,6 +166,26 @@ synth:
 	  grep -q "^FIGURE: synth $(SYN_TOP) $$figure" $(SYN_WORK).report.log || \
 	    { echo "synth: no $$figure figure in $(SYN_WORK).report.log"; exit 1; }; \
 	done
+
+# -----------------------------------------------------------------------------
+# Gate level
+# -----------------------------------------------------------------------------
+# Both run on the narrowband netlist that make synth leaves, with the ASAP7
+# cell models of the flow and the macro models in syn/models. gate-reset
+# starts the netlist from X in Icarus Verilog and checks that every output and
+# the control registers of dv/gate/reset_registers.txt are known after reset.
+# gate-top runs top-level tests on the netlist in Verilator.
+GATE_NETLIST ?= $(abspath $(BUILD))/syn/aq_top_nb/results/asap7/aq_top/base/1_2_yosys.v
+GATE_TESTS   ?= registers basic
+
+.PHONY: gate-reset gate-top
+
+gate-reset:
+	$(PYTHON) scripts/gate_reset.py $(GATE_NETLIST) $(BUILD)/gate/reset
+
+gate-top:
+	$(PYTHON) dv/top/run_top_tests.py $(GATE_TESTS) --gate $(GATE_NETLIST) \
+	  --build-dir $(BUILD)/gate/top --jobs 1
 
 # Tiled ASAP7 RAMs: lint, and a run against the behavioral wrappers
 lint-asap7:

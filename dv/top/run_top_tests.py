@@ -381,6 +381,14 @@ class Host:
 TB_FILES = ["dv/top/aq_tb_pkg.sv", "dv/top/aq_tb_axi_mem.sv", "dv/top/aq_tb_frontend.sv",
             "dv/top/aq_tb_xf_monitor.sv", "dv/top/tb_top.sv"]
 
+# Gate-level runs leave out the transform monitor, which binds into RTL
+# hierarchy that a netlist no longer has, and the bound checkers
+GATE_TB_FILES = [f for f in TB_FILES if not f.endswith("aq_tb_xf_monitor.sv")]
+GATE_CELL_FILES = ["asap7sc7p5t_SIMPLE_RVT_TT_201020.v", "asap7sc7p5t_AO_RVT_TT_201020.v",
+                   "asap7sc7p5t_OA_RVT_TT_201020.v", "asap7sc7p5t_INVBUF_RVT_TT_201020.v",
+                   "asap7sc7p5t_SEQ_RVT_TT_220101.v", "empty.v"]
+GATE_RAM_MODELS = ["syn/models/fakeram7_2048x39.sv", "syn/models/fakeregfile_128x64.sv"]
+
 
 def file_list(path, seen=None):
     seen = set() if seen is None else seen
@@ -438,18 +446,33 @@ def coverage_file(case_folder, name):
 class Builder:
     """One model per build, shared by every test and process through a file lock."""
 
-    def __init__(self, root, standin=None, coverage=True):
+    def __init__(self, root, standin=None, coverage=True, gate=None):
         self.root = root
         self.standin = standin
-        self.coverage = coverage
+        self.coverage = coverage and gate is None
+        self.gate = gate
         self.built = {}
         self.lock = threading.Lock()
+
+    # Netlist, ASAP7 cell models from the flow's platform folder and macro models
+    def gate_sources(self):
+        cells = Path(os.environ.get("FLOW_HOME", "")) / "platforms" / "asap7" / "verilog" \
+            / "stdcell"
+        models = [str(cells / name) for name in GATE_CELL_FILES]
+        missing = [m for m in models if not Path(m).exists()]
+        if not os.environ.get("FLOW_HOME") or missing:
+            raise BuildError("ASAP7 cell models not found (FLOW_HOME %r)" %
+                             os.environ.get("FLOW_HOME"))
+        if not self.gate.exists():
+            raise BuildError("netlist %s not found, run make synth first" % self.gate)
+        return ["rtl/pkg/aq_pkg.sv", str(self.gate)] + models + GATE_RAM_MODELS
 
     def executable(self, build):
         with self.lock:
             if build.name not in self.built:
                 folder = self.root / ("tb_" + build.name + ("_standin" if self.standin else "")
-                                      + ("" if self.coverage else "_plain"))
+                                      + ("_gate" if self.gate else "")
+                                      + ("" if self.coverage or self.gate else "_plain"))
                 folder.mkdir(parents=True, exist_ok=True)
                 with open(folder / "build.lock", "w") as lock:
                     fcntl.flock(lock, fcntl.LOCK_EX)
@@ -457,7 +480,12 @@ class Builder:
             return self.built[build.name]
 
     def _executable(self, build, folder):
-        sources = design_sources(self.standin) + TB_FILES
+        if self.gate:
+            sources = self.gate_sources() + GATE_TB_FILES
+            tb_count = len(GATE_TB_FILES)
+        else:
+            sources = design_sources(self.standin) + TB_FILES
+            tb_count = len(TB_FILES)
         missing = [s for s in sources if not (REPO / s).exists()]
         if missing:
             raise BuildError("missing sources: %s" % ", ".join(missing))
@@ -469,7 +497,11 @@ class Builder:
                    "--top-module", "tb_top", "-GWIDEBAND=%d" % int(build.wideband),
                    "-MAKEFLAGS", COMPILER_FLAGS,
                    "--Mdir", str(folder / "obj"), "-o", "tb_top"]
-        if (REPO / "rtl" / "lint" / "aq_lint.vlt").exists():
+        if self.gate:
+            if build.wideband:
+                raise BuildError("the gate-level netlist is of the narrowband build")
+            command += ["+define+AQ_GATE", "-Wno-SPECIFYIGN"]
+        elif (REPO / "rtl" / "lint" / "aq_lint.vlt").exists():
             command.insert(1, "rtl/lint/aq_lint.vlt")
         digest = hashlib.sha256(" ".join(command + sources).encode())
         for source in sources:
@@ -478,7 +510,7 @@ class Builder:
         exe = folder / "obj" / "tb_top"
         if not (stamp.exists() and exe.exists() and stamp.read_text() == digest.hexdigest()):
             stamp.unlink(missing_ok=True)
-            print("BUILD %s (%d design files)" % (build.name, len(sources) - len(TB_FILES)),
+            print("BUILD %s (%d design files)" % (build.name, len(sources) - tb_count),
                   flush=True)
             started = time.time()
             result = subprocess.run(command + sources, cwd=REPO, capture_output=True, text=True)
@@ -556,6 +588,11 @@ class Case:
             self.expect(job)
         self.case.write_expected([j.expected for j in host.jobs])
 
+        # WAITXF counts transforms through the monitor, which a netlist run lacks
+        if self.ctx.gate and any(line.split()[0] == "WAITXF" for line in host.lines):
+            outcome.fail("WAITXF needs the transform monitor, which the gate-level run leaves out")
+            return False
+
         try:
             exe = self.ctx.builder.executable(self.build)
         except BuildError as error:
@@ -601,7 +638,11 @@ class Case:
             outcome.fail("unparsed log line: %s" % line)
 
         self.check_memory_traffic(outcome)
-        self.check_transforms(outcome, expect_transforms)
+        if self.ctx.gate:
+            outcome.note("%s: gate level, transform monitor left out, transforms not checked" %
+                         self.name)
+        else:
+            self.check_transforms(outcome, expect_transforms)
         return True
 
     def check_memory_traffic(self, outcome):
@@ -734,6 +775,9 @@ class Case:
     def check_schedule(self, outcome, per_job=True):
         report = self.transforms
         build = self.build
+        if self.ctx.gate:
+            outcome.note("%s: gate level, transform schedule not checked" % self.name)
+            return
         if report is None:
             outcome.fail("schedule: no transform report")
             return
@@ -906,6 +950,7 @@ def check_schedule_model(outcome):
                                  ("swapped data", swapped, True)):
         probe = Outcome("schedule probe")
         fake = SimpleNamespace(transforms=SimpleNamespace(sequence=trial), build=build,
+                               ctx=SimpleNamespace(gate=None),
                                host=host, name="probe")
         Case.check_schedule(fake, probe)
         if bool(probe.failures) != failing:
@@ -2252,8 +2297,9 @@ class Context:
         self.root = args.build_dir
         self.case_root = args.build_dir / "cases"
         self.case_root.mkdir(parents=True, exist_ok=True)
+        self.gate = getattr(args, "gate", None)
         self.builder = Builder(getattr(args, "model_dir", None) or model_root(), args.standin,
-                               not args.no_coverage)
+                               not args.no_coverage, self.gate)
         self.seed = args.seed
         self.keep = args.keep
         self.count = args.count
@@ -2300,11 +2346,14 @@ def main():
                         help="use a model without coverage, which simulates twice as fast")
     parser.add_argument("--standin", type=Path, action="append", default=[],
                         help="replace the RTL by behavioral files, to debug the testbench")
+    parser.add_argument("--gate", type=Path, default=None,
+                        help="run on this synthesized narrowband netlist instead of the RTL")
     args = parser.parse_args()
     args.jobs = max(1, min(args.jobs, 2))
     args.build_dir = args.build_dir.resolve()
     args.model_dir = args.model_dir.resolve() if args.model_dir else None
     args.standin = [p.resolve() for p in args.standin]
+    args.gate = args.gate.resolve() if args.gate else None
 
     if args.list:
         for name, _, long_run, text in TESTS:
