@@ -52,7 +52,7 @@ BUILDS := nb wb common
 # -----------------------------------------------------------------------------
 # Targets
 # -----------------------------------------------------------------------------
-.PHONY: all lint elab test ci clean $(addprefix lint-,$(BUILDS)) $(addprefix elab-,$(BUILDS))
+.PHONY: all lint elab test ci long clean $(addprefix lint-,$(BUILDS)) $(addprefix elab-,$(BUILDS))
 
 all: ci
 
@@ -62,11 +62,19 @@ lint:
 elab:
 	$(PYTHON) dv/run_tests.py -j $(JOBS) --only 'elab_*'
 
+# Long runs outside make ci, which would take it past its time on two cores
+LONG_ENTRIES := top_speed_long top_wb_t15 top_build_wb_plain
+
 test:
-	$(PYTHON) dv/run_tests.py -j $(JOBS) --exclude 'lint_*' --exclude 'elab_*'
+	$(PYTHON) dv/run_tests.py -j $(JOBS) --exclude 'lint_*' --exclude 'elab_*' \
+	  $(addprefix --exclude ,$(LONG_ENTRIES))
 
 ci:
-	$(PYTHON) dv/run_tests.py -j $(JOBS)
+	$(PYTHON) dv/run_tests.py -j $(JOBS) $(addprefix --exclude ,$(LONG_ENTRIES))
+
+long:
+	$(PYTHON) dv/run_tests.py -j $(JOBS) --only top_build_nb_plain \
+	  $(addprefix --only ,$(LONG_ENTRIES))
 
 # Entry TOP:A=1,B=2 becomes the arguments TOP A=1 B=2
 entry_args = $(subst $(comma), ,$(subst :, ,$(1)))
