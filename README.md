@@ -77,12 +77,15 @@ make ci
 
 It runs lint (Verilator `-Wall` and slang on both builds), elaboration
 (Yosys with `read_slang`, no latch, loop, undriven or multiply driven net), and
-every test of `dv/testlist.txt` (unit and top-level testbenches, the proofs
-and coverage), and it ends with the line `N passed, N failed`. `.ci/run`
-checks and installs the tools and then calls `make ci`. `make lint`,
-`make elab`, `make test`, `make coverage` and `make formal` run the parts.
-The mutant runs (`make mutants`) are not part of `make ci` (see the known
-issues).
+every test of `dv/testlist.txt` but the long runs named below (unit and
+top-level testbenches, the proofs and coverage), and it ends with the line
+`N passed, N failed`. `.ci/run` checks and installs the tools and then calls
+`make ci`. `make lint`, `make elab`, `make test`, `make coverage` and
+`make formal` run the parts. Three targets run outside `make ci`, because
+`make ci` would otherwise take far longer than its time on two cores:
+`make long` (the narrowband T = 64 speed run `top_speed_long` and the wideband
+T = 15 run `top_wb_t15`), `make wb-sweep-200` (the wideband detection sweep)
+and `make mutants`.
 
 `dv/run_tests.py` runs as many entries at once as there are usable cores
 (`nproc`, or `JOBS=N`), in list order, so the longest entries are listed
@@ -91,9 +94,9 @@ whole run. Every simulation runs once, with assertions on. The top-level
 tests share one model per build, which the entries `top_build_nb` and
 `top_build_wb` compile with coverage into `build/models/top` before the tests
 that wait for them. Coverage halves the simulation speed, so the sweeps and
-the long speed runs (`top_sweep.*`, `top_wb_sweep.*`, `top_speed_long`,
-`top_wb_t15`), whose paths the other tests also take, run on models without
-coverage (`top_build_nb_plain`, `top_build_wb_plain`). `make test` leaves the
+the long runs (`top_sweep.*`, `make wb-sweep-200`, `make long`), whose paths
+the other tests also take, run on models without coverage
+(`top_build_nb_plain`, `top_build_wb_plain`). `make test` leaves the
 coverage data of every other simulating entry in `build/coverage/data`, and
 `make coverage` (also the last entry of the list) reports from that data and
 fails when it is missing. The sweeps run as four parts each (`top_sweep.1`
@@ -104,8 +107,8 @@ closing lines and does not fail the run.
 CI_TIMES
 
 `make -j3 wb-sweep-200` runs the wideband sweep over the 200 trials of the
-requirement, outside `make ci`. The trials are drawn in five groups of 40, and
-the first group is exactly the 40 trials of `top_wb_sweep`. The target runs 20
+requirement. The trials are drawn in five groups of 40, and the first group
+is exactly the 40 trials of the test `wb_sweep`. The target runs 20
 parts of one simulation each, as many at once as `-j` allows, with their logs
 in `build/top/wb_sweep_long.K.log`, and then a combining run that fails when a
 part left no trials or saved failures. A part of 8 trials took 552 to 587
