@@ -28,8 +28,10 @@ ifeq ($(TOP_MODE),top)
 else
   FLIST_nb := rtl/lint/aq_units.f
   FLIST_wb := rtl/lint/aq_units.f
-  TOPS_nb  := aq_transform_flat:N1=8,R5_DIGITS=4
-  TOPS_wb  := aq_transform_flat:N1=32,R5_DIGITS=4
+  UNITS    := aq_capture_flat aq_replica_flat aq_spectrum_store_flat aq_detect_flat \
+              aq_sequencer_flat aq_host_flat
+  TOPS_nb  := aq_transform_flat:N1=8,R5_DIGITS=4 $(addsuffix :WIDEBAND=0,$(UNITS))
+  TOPS_wb  := aq_transform_flat:N1=32,R5_DIGITS=4 $(addsuffix :WIDEBAND=1,$(UNITS))
 endif
 
 CHECKERS_nb := dv/aq_chk.f

@@ -38,13 +38,9 @@ module aq_detect_flat
     output logic                         ctl_zero_power,
 
     // transform monitor
-    input logic                      xf_ready,
-    input logic                      xf_start,
-    input logic signed [SHIFT_W-1:0] xf_in_shift,
-    input logic signed [  EXP_W-1:0] xf_in_exp,
-    input logic signed [  EXP_W-1:0] xf_out_exp,
-    input logic                      xf_done,
-    input logic                      xf_done_sat,
+    input logic signed [EXP_W-1:0] xf_out_exp,
+    input logic                    xf_done,
+    input logic                    xf_done_sat,
 
     // transform output beats
     input logic                           lane_valid,
@@ -84,21 +80,26 @@ module aq_detect_flat
   // ---------------------------------------------------------------------------
   // Transform
   // ---------------------------------------------------------------------------
-  assign xf.ready          = xf_ready;
-  assign xf.start          = xf_start;
-  assign xf.in_shift       = xf_in_shift;
-  assign xf.in_exp         = xf_in_exp;
   assign xf.out_exp        = xf_out_exp;
   assign xf.done           = xf_done;
   assign xf.done_sat       = xf_done_sat;
 
+  // The detect unit watches only the end of a transform. The other fields are
+  // tied off here because the shell has nothing to drive them from.
+  logic unused_xf;
+  assign xf.ready    = 1'b0;
+  assign xf.start    = 1'b0;
+  assign xf.in_shift = '0;
+  assign xf.in_exp   = '0;
+  assign unused_xf   = ^{xf.ready, xf.start, xf.in_shift, xf.in_exp};
+
   // ---------------------------------------------------------------------------
   // Lanes
   // ---------------------------------------------------------------------------
-  assign lane.valid        = lane_valid;
-  assign lane.index        = lane_index;
-  assign lane.re           = lane_re;
-  assign lane.im           = lane_im;
+  assign lane.valid  = lane_valid;
+  assign lane.index  = lane_index;
+  assign lane.re     = lane_re;
+  assign lane.im     = lane_im;
 
   aq_detect #(
       .WIDEBAND (WIDEBAND),
