@@ -133,6 +133,42 @@ synth:
 	    { echo "synth: no $$figure figure in $(SYN_WORK).report.log"; exit 1; }; \
 	done
 
+# =============================================================================
+# Layout
+# =============================================================================
+# make pnr runs the same flow, configuration and constraints through routing
+# on one partition, selected by the variables of make synth, and then checks
+# the routed layout at both corners with syn/pnr_report.tcl. A partition is a
+# unit shell, for example the transform at a reduced size:
+#   make pnr SYN_TOP=aq_transform_flat SYN_FLIST=syn/aq_syn_units.f \
+#            SYN_PARAMS="N1=8 R5_DIGITS=2"
+# make pnr-report checks a finished run again, and PNR_WORK points it at a
+# run made elsewhere.
+PNR_CORES ?= 4
+PNR_WORK  ?= $(abspath $(BUILD))/pnr/$(SYN_TOP)
+PNR_FLOW   = $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile \
+             DESIGN_CONFIG=$(CURDIR)/syn/config.mk WORK_HOME=$(PNR_WORK) \
+             NUM_CORES=$(PNR_CORES) SYN_ROOT=$(abspath $(SYN_ROOT)) \
+             SYN_TOP=$(SYN_TOP) SYN_FLIST=$(SYN_FLIST) SYN_PARAMS="$(SYN_PARAMS)"
+
+.PHONY: pnr pnr-report
+
+pnr:
+	@test -n "$${FLOW_HOME:-}" || { echo "pnr: FLOW_HOME is not set"; exit 1; }
+	rm -rf $(PNR_WORK) && mkdir -p $(PNR_WORK)
+	$(PNR_FLOW) finish > $(PNR_WORK)/flow.log 2>&1 || \
+	  { tail -30 $(PNR_WORK)/flow.log; echo "pnr: flow failed, see $(PNR_WORK)/flow.log"; exit 1; }
+	@$(MAKE) --no-print-directory pnr-report
+
+# OpenROAD's exit status is lost in the flow's tee, so the result line decides
+pnr-report:
+	@test -n "$${FLOW_HOME:-}" || { echo "pnr: FLOW_HOME is not set"; exit 1; }
+	$(PNR_FLOW) run RUN_SCRIPT=$(CURDIR)/syn/pnr_report.tcl RUN_LOG_NAME_STEM=pnr_report \
+	  > $(PNR_WORK)/report.log 2>&1 || true
+	@grep -E '^(FIGURE|FAIL|PATH|RESULT|crossing|unconnected)' $(PNR_WORK)/report.log || true
+	@grep -q "^RESULT: pnr $(SYN_TOP) pass$$" $(PNR_WORK)/report.log || \
+	  { echo "pnr: no pass, see $(PNR_WORK)/report.log"; exit 1; }
+
 # Tiled ASAP7 RAMs: lint, and a run against the behavioral wrappers
 lint-asap7:
 	@$(foreach entry,$(ASAP7_RAM_TOPS),echo "lint $(entry)" && \

@@ -10,12 +10,13 @@ SYN_HOME := $(abspath $(dir $(lastword $(MAKEFILE_LIST))))
 # SYN_FLIST is read relative to SYN_ROOT. Entries -f, +define+ and -G are
 # understood, and SYN_PARAMS (NAME=VALUE ...) adds top-level parameters.
 # Periods are in picoseconds: 1666 is the 600 MHz engine clock, and the
-# front-end clock runs at 5 MHz (set 50000 for the 20 MHz wideband build).
+# front-end clock runs at 5 MHz, or at 20 MHz when SYN_PARAMS or the file
+# list selects the wideband build.
 SYN_ROOT        ?= $(abspath $(SYN_HOME)/..)
 SYN_TOP         ?= aq_top
 SYN_FLIST       ?= syn/aq_syn_nb.f
 SYN_PARAMS      ?=
-SYN_FE_PERIOD   ?= 200000
+SYN_FE_PERIOD   ?= $(if $(filter WIDEBAND=1 -GWIDEBAND=1,$(SYN_PARAMS) $(SYN_ENTRIES)),50000,200000)
 SYN_CLK_PERIOD  ?= 1666
 
 syn_words  = $(shell sed -e 's://.*$$::' -e 's/^[[:space:]]*-f[[:space:]]*/@/' $(1))

@@ -78,7 +78,13 @@ if {$has_fe_clk} {
     return $cells
   }
 
-  proc bound_crossing {from_clock to_cells delay} {
+  # Each bound records how many registers it found, so a renamed register
+  # shows up as a count of zero in the reports instead of an unbounded path
+  set ::aq_crossings [dict create]
+
+  proc bound_crossing {name from_clock to_cells delay} {
+    dict set ::aq_crossings $name [llength $to_cells]
+    puts "crossing $name: [llength $to_cells] registers"
     if {[llength $to_cells] > 0} {
       set_max_delay $delay -ignore_clock_latency -from [get_clocks $from_clock] -to $to_cells
       set_false_path -hold -from [get_clocks $from_clock] -to $to_cells
@@ -88,26 +94,28 @@ if {$has_fe_clk} {
   # Sample FIFO write pointer, Gray coded. Its bits must land within one
   # engine period of each other, or the synchronizer could take two steps of
   # the pointer in one sample.
-  bound_crossing fe_clk [crossing_cells clk *.u_wr_gray_sync.stage*] $clk_period
+  bound_crossing wr_gray fe_clk [crossing_cells clk *.u_wr_gray_sync.stage*] $clk_period
 
   # Sample FIFO read pointer, Gray coded, bounded for the same reason. The
   # read side can step once per engine clock, so the engine period is the
   # bound although the capturing clock is slower.
-  bound_crossing clk [crossing_cells fe_clk *.u_rd_gray_sync.stage*] $clk_period
+  bound_crossing rd_gray clk [crossing_cells fe_clk *.u_rd_gray_sync.stage*] $clk_period
 
   # Capture run flag and Gray-coded stream generation, bounded like a
   # pointer because the generation is read as a two-bit Gray count.
-  bound_crossing clk [crossing_cells fe_clk *.u_stream_sync.stage*] $clk_period
+  bound_crossing stream clk [crossing_cells fe_clk *.u_stream_sync.stage*] $clk_period
 
   # Sample FIFO reset handshake flags. Each is a level held until the other
   # side answers, and the bound keeps the handshake latency known.
-  bound_crossing fe_clk [crossing_cells clk *.u_wr_flags_sync.stage*] $clk_period
-  bound_crossing clk [crossing_cells fe_clk *.u_rd_flags_sync.stage*] $clk_period
+  bound_crossing wr_flags fe_clk [crossing_cells clk *.u_wr_flags_sync.stage*] $clk_period
+  bound_crossing rd_flags clk [crossing_cells fe_clk *.u_rd_flags_sync.stage*] $clk_period
 
   # Sample FIFO storage, read without a register on the engine side. A word
   # is read only after its write pointer has crossed two synchronizer stages,
   # so settling within one engine period is safe.
   set fifo_words [crossing_cells fe_clk *u_fifo.slot*]
+  dict set ::aq_crossings fifo_words [llength $fifo_words]
+  puts "crossing fifo_words: [llength $fifo_words] registers"
   if {[llength $fifo_words] > 0} {
     set_max_delay $clk_period -ignore_clock_latency -from $fifo_words -to [get_clocks clk]
     set_false_path -hold -from $fifo_words -to [get_clocks clk]
