@@ -56,6 +56,19 @@ foreach {clock period inputs outputs} [list clk $clk_period $clk_inputs $clk_out
   }
 }
 
+# Store read settings, in a layout of the spectrum store alone. The read
+# fields come straight from sequencer registers, and the settings pass only
+# the sequencer's source mux before the transform's exponent adder. These
+# ports get the budgets of those two sides in aq_top, 10 and 25 percent of a
+# cycle, so the settings table keeps the rest of the cycle as in the full
+# design.
+set read_fields   [get_ports -quiet {cmd_read_slot* cmd_read_shift*}]
+set read_settings [get_ports -quiet {cmd_src_exp* cmd_read_sat}]
+if {[llength $read_fields] > 0 && [llength $read_settings] > 0} {
+  set_input_delay -clock clk -max [expr {0.10 * $clk_period}] $read_fields
+  set_output_delay -clock clk -max [expr {0.25 * $clk_period}] $read_settings
+}
+
 # -----------------------------------------------------------------------------
 # Clock crossings
 # -----------------------------------------------------------------------------
