@@ -56,17 +56,37 @@ foreach {clock period inputs outputs} [list clk $clk_period $clk_inputs $clk_out
   }
 }
 
-# Store read settings, in a layout of the spectrum store alone. The read
-# fields come straight from sequencer registers, and the settings pass only
-# the sequencer's source mux before the transform's exponent adder. These
-# ports get the budgets of those two sides in aq_top, 10 and 25 percent of a
-# cycle, so the settings table keeps the rest of the cycle as in the full
-# design.
-set read_fields   [get_ports -quiet {cmd_read_slot* cmd_read_shift*}]
-set read_settings [get_ports -quiet {cmd_src_exp* cmd_read_sat}]
-if {[llength $read_fields] > 0 && [llength $read_settings] > 0} {
-  set_input_delay -clock clk -max [expr {0.10 * $clk_period}] $read_fields
-  set_output_delay -clock clk -max [expr {0.25 * $clk_period}] $read_settings
+# -----------------------------------------------------------------------------
+# Partition port budgets
+# -----------------------------------------------------------------------------
+# A partition laid out alone sees its neighbours only through the default
+# budgets above. Where a port is driven straight from a register, or ends in
+# a short path, in the full design, it gets that budget here instead, so the
+# logic inside keeps the share of the cycle that it has in aq_top.
+proc port_budget {ports input_fraction output_fraction} {
+  global clk_period
+  set inputs  [get_ports -quiet $ports -filter "direction == input"]
+  set outputs [get_ports -quiet $ports -filter "direction == output"]
+  if {[llength $inputs] > 0 && $input_fraction ne ""} {
+    set_input_delay -clock clk -max [expr {$input_fraction * $clk_period}] $inputs
+  }
+  if {[llength $outputs] > 0 && $output_fraction ne ""} {
+    set_output_delay -clock clk -max [expr {$output_fraction * $clk_period}] $outputs
+  }
+}
+
+switch -- $::env(DESIGN_NAME) {
+  aq_spectrum_store_flat {
+    # The read fields come straight from sequencer registers, and the read
+    # settings pass only the sequencer's source mux before the transform's
+    # exponent adder.
+    port_budget {cmd_read_slot* cmd_read_shift*} 0.10 ""
+    port_budget {cmd_src_exp* cmd_read_sat} "" 0.25
+  }
+  aq_detect_result {
+    # The threshold ratio is a register of aq_detect, loaded at job start
+    port_budget {ratio*} 0.10 ""
+  }
 }
 
 # -----------------------------------------------------------------------------
