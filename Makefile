@@ -139,9 +139,10 @@ synth:
 # make pnr runs the same flow, configuration and constraints through routing
 # on one partition, selected by the variables of make synth, and then checks
 # the routed layout at both corners with syn/pnr_report.tcl. A partition is a
-# unit shell, for example the transform at a reduced size:
-#   make pnr SYN_TOP=aq_transform_flat SYN_FLIST=syn/aq_syn_units.f \
-#            SYN_PARAMS="N1=8 R5_DIGITS=2"
+# unit shell, possibly at reduced parameters, or a sub-module of a unit:
+#   make pnr SYN_TOP=aq_spectrum_store_flat SYN_FLIST=syn/aq_syn_units.f \
+#            SYN_PARAMS="WIDEBAND=1 R5_DIGITS=2"
+#   make pnr SYN_TOP=aq_detect_lane SYN_FLIST=syn/aq_syn_units.f SYN_PARAMS=
 # make pnr-report checks a finished run again, and PNR_WORK points it at a
 # run made elsewhere.
 PNR_CORES ?= 4
