@@ -166,7 +166,7 @@ pnr-report:
 	@test -n "$${FLOW_HOME:-}" || { echo "pnr: FLOW_HOME is not set"; exit 1; }
 	$(PNR_FLOW) run RUN_SCRIPT=$(CURDIR)/syn/pnr_report.tcl RUN_LOG_NAME_STEM=pnr_report \
 	  > $(PNR_WORK)/report.log 2>&1 || true
-	@grep -E '^(FIGURE|FAIL|PATH|RESULT|crossing|unconnected)' $(PNR_WORK)/report.log || true
+	@grep -E '^(FIGURE|FAIL|PATH|RESULT|crossing|constant|unconnected)' $(PNR_WORK)/report.log || true
 	@grep -q "^RESULT: pnr $(SYN_TOP) pass$$" $(PNR_WORK)/report.log || \
 	  { echo "pnr: no pass, see $(PNR_WORK)/report.log"; exit 1; }
 

@@ -162,6 +162,7 @@ foreach corner_name $::env(CORNERS) {
 # a port that synthesis left without a load has no path to look for.
 set timed 0
 set unloaded {}
+set constant {}
 set untimed {}
 set clock_ports [get_ports -quiet {clk fe_clk}]
 foreach port [concat [all_inputs] [all_outputs]] {
@@ -169,16 +170,32 @@ foreach port [concat [all_inputs] [all_outputs]] {
     continue
   }
   set name [get_full_name $port]
-  set net [get_nets -quiet -of_objects $port]
-  if {[get_property $port direction] eq "input"} {
-    set option -from
-    set loads [llength [get_pins -quiet -of_objects $net -filter "direction == input"]]
-  } else {
-    set option -to
-    set loads [llength [get_pins -quiet -of_objects $net -filter "direction == output"]]
+  set input [expr {[get_property $port direction] eq "input"}]
+  set option [expr {$input ? "-from" : "-to"}]
+
+  # OpenSTA finds no net of a port, so the cell pins come from the database
+  set bterm [$block findBTerm $name]
+  set net [expr {$bterm eq "NULL" ? "NULL" : [$bterm getNet]}]
+  set loads 0
+  set ties 0
+  if {$net ne "NULL"} {
+    foreach iterm [$net getITerms] {
+      if {$input ? [$iterm isInputSignal] : [$iterm isOutputSignal]} {
+        incr loads
+        if {[string match TIE* [[[$iterm getInst] getMaster] getName]]} {
+          incr ties
+        }
+      }
+    }
   }
-  if {$net eq "" || $loads == 0} {
+  if {$loads == 0} {
     lappend unloaded $name
+    continue
+  }
+
+  # A constant output has no path to time
+  if {$ties == $loads} {
+    lappend constant $name
     continue
   }
   set missing {}
@@ -193,8 +210,11 @@ foreach port [concat [all_inputs] [all_outputs]] {
     incr timed
   }
 }
-puts [format "FIGURE: pnr %s ports with minimum and maximum delays %d, unconnected %d, untimed %d" \
-  $top $timed [llength $unloaded] [llength $untimed]]
+puts [format "FIGURE: pnr %s ports with minimum and maximum delays %d, constant %d, unconnected %d, untimed %d" \
+  $top $timed [llength $constant] [llength $unloaded] [llength $untimed]]
+if {[llength $constant] > 0} {
+  puts "constant ports: [lrange $constant 0 19]"
+}
 if {[llength $unloaded] > 0} {
   puts "unconnected ports: [lrange $unloaded 0 19]"
 }
