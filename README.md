@@ -136,6 +136,139 @@ paths were then pipelined or duplicated, and the second run meets the clock.
 | Failing endpoints | 4,679 | 0 | none |
 | Worst hold slack, fast corner, ideal clocks | -6.8 ps | -6.8 ps | repaired in layout |
 
+## Layout
+
+`make pnr` takes one partition through the stock OpenROAD flow on ASAP7 to a
+routed layout, with the configuration `syn/config.mk` and the constraints
+`syn/constraints.sdc` that `make synth` uses. The variables of `make synth`
+select the partition, for example a unit through its flat-port shell in
+`rtl/lint`:
+
+```
+make pnr SYN_TOP=aq_sequencer_flat SYN_FLIST=syn/aq_syn_units.f SYN_PARAMS="WIDEBAND=0"
+```
+
+The flow runs under `build/pnr/<top>` (`PNR_WORK` moves it). The script
+`syn/pnr_report.tcl` then loads the final database with the extracted
+parasitics and prints the figures below, and `make pnr` fails unless it ends
+with a pass. `make pnr-report` repeats the check on a finished run. A run
+passes only if every condition below holds, and a missing report, section or
+figure is a failure.
+
+| Check | Pass condition |
+| --- | --- |
+| Routing | every signal net with two or more pins has a route |
+| Router DRC | zero violations in the last router iteration and in `5_route_drc.rpt` |
+| Setup and hold, WC and BC | worst slack 0 ps or better, with propagated clocks and extracted parasitics |
+| Clocks | clk at 1,666 ps (600 MHz), fe_clk at 200,000 ps (5 MHz) or, in the wideband build, 50,000 ps (20 MHz) |
+| Port delays | every connected port that is not tied to a constant starts or ends a setup path and a hold path, from its own minimum and maximum delay |
+| Clock crossings | where fe_clk exists, every crossing bound of the constraints finds at least one register |
+
+Layout is not part of `make ci`. A layout of 60,000 cells needs about 18 GB,
+so the design is laid out in partitions of up to about 50,000 cells. A
+partition is a unit through its flat-port shell, possibly at reduced
+parameters, or one of a unit's own sub-modules, which has flat ports and the
+narrowband parameters by default. The counts below come from `make synth`
+with `SYN_FLIST=syn/aq_syn_units.f` and the top and parameters shown, before
+placement and with ideal clocks.
+
+| Unit or sub-module | Top and parameters | Standard cells | Macros | Worst setup slack |
+| --- | --- | --- | --- | --- |
+| Capture, with the fe_clk side | `aq_capture_flat`, `WIDEBAND=0` | 12,477 | 40 | +215.6 ps |
+| Replica | `aq_replica_flat`, `WIDEBAND=0` | 38,391 | 0 | +280.1 ps |
+| Transform | `aq_transform_flat`, `N1=8 R5_DIGITS=4` | 122,120 | 40 | +576.8 ps |
+| Transform | `aq_transform_flat`, `N1=8 R5_DIGITS=2` | 154,914 | 0 | not reported |
+| Radix-5 kernel | `aq_xf_r5`, `N2=25` | 74,018 | 0 | +742.4 ps |
+| Radix-5 twiddle multiplier | `aq_xf_cmul` | 12,537 | 0 | +323.2 ps |
+| Radix-5 Winograd core | `aq_xf_wino5` | 18,301 | 0 | +299.5 ps |
+| Eight-point kernel | `aq_xf_p8` | 21,300 | 0 | +743.9 ps |
+| Spectrum store | `aq_spectrum_store_flat`, `WIDEBAND=0` | 67,195 | 45 | +196.6 ps |
+| Spectrum store | `aq_spectrum_store_flat`, `WIDEBAND=0 R5_DIGITS=2` | 91,161 | 5 | -220.9 ps, default port budgets |
+| Spectrum store | `aq_spectrum_store_flat`, `WIDEBAND=1 R5_DIGITS=2` | 53,033 | 10 | +209.7 ps |
+| Detect | `aq_detect_flat`, `WIDEBAND=0` | 104,975 | 280 | +558.4 ps |
+| Detect | `aq_detect_flat`, `WIDEBAND=1 R5_DIGITS=2` | 59,117 | 10 | +454.8 ps |
+| Detect lane | `aq_detect_lane` | 9,702 | 56 | +125.8 ps |
+| Detect top-K list | `aq_detect_topk` | 6,041 | 0 | +571.0 ps |
+| Detect cell sum | `aq_detect_cell_sum` | 1,267 | 0 | +739.9 ps |
+| Detect merge | `aq_detect_merge` | 19,419 | 0 | +661.9 ps |
+| Detect result | `aq_detect_result` | 9,748 | 0 | -143.3 ps, default port budgets |
+| Sequencer | `aq_sequencer_flat`, `WIDEBAND=0` | 11,533 | 0 | +155.4 ps |
+| Host | `aq_host_flat`, `WIDEBAND=0` | 8,656 | 0 | +145.4 ps |
+
+Fewer transform points do not make a unit smaller. An array of 4,096 bits
+or less is built from flip-flops instead of a macro, so the store at 200
+points has more cells than at 5,000. The radix-5 kernel alone has 74,018
+cells at its shortest length, and the wideband detect still has 59,117. The
+transform and detect are therefore split at their sub-modules, and the store
+is laid out in its wideband build at 800 points, the smallest size at which
+every bank is still a macro.
+
+The partitions are listed below in the order in which they are run.
+
+| Partition | Top and parameters | Why |
+| --- | --- | --- |
+| Sequencer | `aq_sequencer_flat`, `WIDEBAND=0` | whole unit |
+| Host | `aq_host_flat`, `WIDEBAND=0` | whole unit, with the AXI ports |
+| Capture | `aq_capture_flat`, `WIDEBAND=0` | whole unit with its 40 snapshot macros, the only partition with fe_clk and the clock crossings |
+| Replica | `aq_replica_flat`, `WIDEBAND=0` | whole unit |
+| Transform twiddle multiplier | `aq_xf_cmul` | one of the four identical multipliers of the radix-5 kernel |
+| Transform Winograd core | `aq_xf_wino5` | the rest of the radix-5 kernel's arithmetic |
+| Transform eight-point kernel | `aq_xf_p8` | the narrowband power-of-two kernel |
+| Detect lane | `aq_detect_lane` | one of five lanes, at full size with seven accumulator slots of 1,000 words |
+| Detect merge | `aq_detect_merge` | whole sub-module |
+| Detect result | `aq_detect_result` | whole sub-module |
+| Detect top-K list | `aq_detect_topk` | one of five lists |
+| Spectrum store | `aq_spectrum_store_flat`, `WIDEBAND=1 R5_DIGITS=2` | four slots of 800 points, 53,033 cells, run last because it is above 50,000 cells |
+| Detect cell sum | `aq_detect_cell_sum` | whole sub-module |
+
+Some logic is in no partition, because it shares a module with a larger
+sub-module: the transform's own sequencer, address generator, bank crossbar,
+banks and maximum tracker, the rounding and twiddle lookup of the kernels,
+and the job state, exponent table and context registers of `aq_detect`.
+
+### Port budgets of partitions
+
+A partition sees its neighbours only through the port budgets of the
+constraints, 40 % of the cycle on each side by default. The store alone
+fails with these budgets on the path from the port `cmd_read_slot` through
+the settings table to the port `cmd_src_exp`, which leaves 333 ps for the
+table. In `aq_top` this path is real, but it starts at the sequencer's
+read-field registers and ends at the transform's exponent register, after
+only the sequencer's source mux and the transform's exponent adder. The
+constraints therefore give the store's read fields 10 % and its read
+settings 25 % of the cycle, and with those budgets the full-size store meets
+the clock before placement (+196.6 ps above). The threshold ratio of
+`aq_detect_result` comes straight from a register of `aq_detect` and gets
+10 % for the same reason. Each override names its reason in
+`syn/constraints.sdc`. The whole path across the sequencer, store and
+transform is timed only in a layout of `aq_top`, which has not been run.
+
+### Results
+
+The figures below are printed by `make pnr` for each partition whose run has
+finished. Slacks are the worst slack and the total negative slack with
+propagated clocks and extracted parasitics.
+
+| Figure | Sequencer |
+| --- | --- |
+| Result | pass |
+| Standard cells | 12,352 |
+| Macros | 0 |
+| Area, cells and macros | 1,826 um2 |
+| Die area | 4,809 um2 |
+| Setup at WC, worst and TNS | +98.5 ps, 0.0 ps |
+| Setup at BC, worst and TNS | +223.2 ps, 0.0 ps |
+| Hold at WC, worst and TNS | +27.8 ps, 0.0 ps |
+| Hold at BC, worst and TNS | +46.3 ps, 0.0 ps |
+| Routed nets | 12,694 of 12,694 |
+| Router DRC violations | 0 |
+| Ports with both delays | 928 (7 constant, 0 unconnected, 0 untimed) |
+
+The sequencer's figures come from `make pnr-report` on its finished
+`make pnr` run, repeated after a fix to the port check of
+`syn/pnr_report.tcl`. The partitions missing from this table have not been
+run.
+
 ## Known issues
 
 Each line is a failing test, a missed target or a feature not yet built.
@@ -151,9 +284,22 @@ Each line is a failing test, a missed target or a feature not yet built.
   one miss is a noise peak 0.0003 dB below the model's peak in another cell,
   within the record tolerance. The 200-trial version (`wb_sweep_long`) is not
   part of `make ci` and has not completed a run.
-- Timing is met before placement only. The repository has no layout target,
-  place and route and gate-level simulation have not been run, and the setup
-  margin of 28.4 ps leaves little room for wire loads.
+- Layout covers partitions only (see Layout). `aq_top` has not been laid
+  out, so a path between units is timed only before placement, where the
+  whole design has a setup margin of 28.4 ps. Gate-level simulation has not
+  been run.
+- Some logic is in no layout partition, because it shares a module with a
+  larger sub-module: the transform's sequencer, address generator, bank
+  crossbar, banks and maximum tracker, the rounding and twiddle lookup of
+  the transform kernels, and the job state, exponent table and context
+  registers of `aq_detect`. A layout of it needs a hierarchical flow with
+  the kernels and lanes as blocks. The wideband kernels (`aq_xf_p16`,
+  `aq_xf_p2`) are in no partition either.
+- Of the partitions under Layout, only the sequencer has a finished layout.
+  The others have not been run.
+- The store partition (`WIDEBAND=1 R5_DIGITS=2`) has 53,033 cells, above the
+  partition size of about 50,000 cells given under Layout, and four slots
+  instead of the narrowband build's 16.
 - The specification allows a stored spectrum to make its block available after
   the block has left the snapshot ring. The sequencer reuses stored spectra
   that way only when 2T <= S.
