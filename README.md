@@ -241,7 +241,8 @@ the clock before placement (+196.6 ps above). The threshold ratio of
 `aq_detect_result` comes straight from a register of `aq_detect` and gets
 10 % for the same reason. Each override names its reason in
 `syn/constraints.sdc`. The whole path across the sequencer, store and
-transform is timed only in a layout of `aq_top`, which has not been run.
+transform is timed only by `make synth` on `aq_top`, before placement,
+because `aq_top` has no layout.
 
 ### Results
 
