@@ -250,23 +250,23 @@ The figures below are printed by `make pnr` for each partition whose run has
 finished. Slacks are the worst slack and the total negative slack with
 propagated clocks and extracted parasitics.
 
-| Figure | Sequencer |
-| --- | --- |
-| Result | pass |
-| Standard cells | 12,352 |
-| Macros | 0 |
-| Area, cells and macros | 1,826 um2 |
-| Die area | 4,809 um2 |
-| Setup at WC, worst and TNS | +98.5 ps, 0.0 ps |
-| Setup at BC, worst and TNS | +223.2 ps, 0.0 ps |
-| Hold at WC, worst and TNS | +27.8 ps, 0.0 ps |
-| Hold at BC, worst and TNS | +46.3 ps, 0.0 ps |
-| Routed nets | 12,694 of 12,694 |
-| Router DRC violations | 0 |
-| Ports with both delays | 928 (7 constant, 0 unconnected, 0 untimed) |
+| Figure | Sequencer | Host |
+| --- | --- | --- |
+| Result | pass | pass |
+| Standard cells | 12,352 | 9,354 |
+| Macros | 0 | 0 |
+| Area, cells and macros | 1,826 um2 | 1,286 um2 |
+| Die area | 4,809 um2 | 3,437 um2 |
+| Setup at WC, worst and TNS | +98.5 ps, 0.0 ps | +91.8 ps, 0.0 ps |
+| Setup at BC, worst and TNS | +223.2 ps, 0.0 ps | +219.0 ps, 0.0 ps |
+| Hold at WC, worst and TNS | +27.8 ps, 0.0 ps | +24.7 ps, 0.0 ps |
+| Hold at BC, worst and TNS | +46.3 ps, 0.0 ps | +39.6 ps, 0.0 ps |
+| Routed nets | 12,694 of 12,694 | 9,811 of 9,811 |
+| Router DRC violations | 0 | 0 |
+| Ports with both delays | 928 (7 constant, 0 unconnected, 0 untimed) | 950 (60 constant, 22 unconnected, 0 untimed) |
 
-The sequencer's figures come from `make pnr-report` on its finished
-`make pnr` run, repeated after a fix to the port check of
+The figures of both come from `make pnr-report` on their finished
+`make pnr` runs, repeated after a fix to the port check of
 `syn/pnr_report.tcl`. The partitions missing from this table have not been
 run.
 
@@ -296,8 +296,8 @@ Each line is a failing test, a missed target or a feature not yet built.
   registers of `aq_detect`. A layout of it needs a hierarchical flow with
   the kernels and lanes as blocks. The wideband kernels (`aq_xf_p16`,
   `aq_xf_p2`) are in no partition either.
-- Of the partitions under Layout, only the sequencer has a finished layout.
-  The others have not been run.
+- Of the partitions under Layout, only the sequencer and the host have
+  finished layouts. The others have not been run.
 - The store partition (`WIDEBAND=1 R5_DIGITS=2`) has 53,033 cells, above the
   partition size of about 50,000 cells given under Layout, and four slots
   instead of the narrowband build's 16.
