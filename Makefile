@@ -28,8 +28,10 @@ ifeq ($(TOP_MODE),top)
 else
   FLIST_nb := rtl/lint/aq_units.f
   FLIST_wb := rtl/lint/aq_units.f
-  TOPS_nb  := aq_transform_flat:N1=8,R5_DIGITS=4
-  TOPS_wb  := aq_transform_flat:N1=32,R5_DIGITS=4
+  UNITS    := aq_capture_flat aq_replica_flat aq_spectrum_store_flat aq_detect_flat \
+              aq_sequencer_flat aq_host_flat
+  TOPS_nb  := aq_transform_flat:N1=8,R5_DIGITS=4 $(addsuffix :WIDEBAND=0,$(UNITS))
+  TOPS_wb  := aq_transform_flat:N1=32,R5_DIGITS=4 $(addsuffix :WIDEBAND=1,$(UNITS))
 endif
 
 CHECKERS_nb := dv/aq_chk.f
@@ -194,6 +196,43 @@ gate-reset:
 gate-top:
 	$(PYTHON) dv/top/run_top_tests.py $(GATE_TESTS) --gate $(GATE_NETLIST) \
 	  --build-dir $(BUILD)/gate/top --jobs 1
+
+# =============================================================================
+# Layout
+# =============================================================================
+# make pnr runs the same flow, configuration and constraints through routing
+# on one partition, selected by the variables of make synth, and then checks
+# the routed layout at both corners with syn/pnr_report.tcl. A partition is a
+# unit shell, possibly at reduced parameters, or a sub-module of a unit:
+#   make pnr SYN_TOP=aq_spectrum_store_flat SYN_FLIST=syn/aq_syn_units.f \
+#            SYN_PARAMS="WIDEBAND=1 R5_DIGITS=2"
+#   make pnr SYN_TOP=aq_detect_lane SYN_FLIST=syn/aq_syn_units.f SYN_PARAMS=
+# make pnr-report checks a finished run again, and PNR_WORK points it at a
+# run made elsewhere.
+PNR_CORES ?= 4
+PNR_WORK  ?= $(abspath $(BUILD))/pnr/$(SYN_TOP)
+PNR_FLOW   = $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile \
+             DESIGN_CONFIG=$(CURDIR)/syn/config.mk WORK_HOME=$(PNR_WORK) \
+             NUM_CORES=$(PNR_CORES) SYN_ROOT=$(abspath $(SYN_ROOT)) \
+             SYN_TOP=$(SYN_TOP) SYN_FLIST=$(SYN_FLIST) SYN_PARAMS="$(SYN_PARAMS)"
+
+.PHONY: pnr pnr-report
+
+pnr:
+	@test -n "$${FLOW_HOME:-}" || { echo "pnr: FLOW_HOME is not set"; exit 1; }
+	rm -rf $(PNR_WORK) && mkdir -p $(PNR_WORK)
+	$(PNR_FLOW) finish > $(PNR_WORK)/flow.log 2>&1 || \
+	  { tail -30 $(PNR_WORK)/flow.log; echo "pnr: flow failed, see $(PNR_WORK)/flow.log"; exit 1; }
+	@$(MAKE) --no-print-directory pnr-report
+
+# OpenROAD's exit status is lost in the flow's tee, so the result line decides
+pnr-report:
+	@test -n "$${FLOW_HOME:-}" || { echo "pnr: FLOW_HOME is not set"; exit 1; }
+	$(PNR_FLOW) run RUN_SCRIPT=$(CURDIR)/syn/pnr_report.tcl RUN_LOG_NAME_STEM=pnr_report \
+	  > $(PNR_WORK)/report.log 2>&1 || true
+	@grep -E '^(FIGURE|FAIL|PATH|RESULT|crossing|constant|unconnected)' $(PNR_WORK)/report.log || true
+	@grep -q "^RESULT: pnr $(SYN_TOP) pass$$" $(PNR_WORK)/report.log || \
+	  { echo "pnr: no pass, see $(PNR_WORK)/report.log"; exit 1; }
 
 # Tiled ASAP7 RAMs: lint, and a run against the behavioral wrappers
 lint-asap7:
