@@ -111,9 +111,11 @@ requirement. The trials are drawn in five groups of 40, and the first group
 is exactly the 40 trials of the test `wb_sweep`. The target runs 20
 parts of one simulation each, as many at once as `-j` allows, with their logs
 in `build/top/wb_sweep_long.K.log`, and then a combining run that fails when a
-part left no trials or saved failures. A part of 8 trials took 552 to 587
-CPU-seconds and a part of 12 took 755 to 855, about 69 CPU-seconds per
-trial, so the 200 trials take about 3.8 CPU-hours.
+part left no trials or saved failures. On the model without coverage a part
+of 8 trials took 364 to 397 CPU-seconds and a part of 12 took 568 to 677,
+about 48 CPU-seconds per trial, so the 200 trials take about 2.7
+CPU-hours. The last complete run took parts 1 and 3 to 10 on the model with
+coverage, which gives the same records at about 1.5 times the time.
 
 A new test is one line of `dv/testlist.txt`: a name and a command. A
 top-level test takes the form
@@ -147,8 +149,8 @@ measured it.
 | Data and correlation transforms per job, narrowband T = 1, 8, 9, 16, 17, 64 and wideband T = 1, 4, 5, 15 | equal to the schedule in every job | schedule of `doc/sequencer.rst` | `top_speed`, `top_speed_long`, `top_wb_basic`, `top_wb_schedule`, `top_wb_t15` |
 | Peak-cell agreement with the float64 model, 200 scenarios at 40 dB-Hz, narrowband | 99.50 % | at least 99 % | `top_sweep` |
 | Worst peak-to-floor ratio error in the same sweep | 0.0080 dB | at most 0.1 dB | `top_sweep` |
-| Peak-cell agreement, 40 scenarios at 40 dB-Hz, wideband | 97.50 % (one miss) | at least 99 % | `top_wb_sweep` |
-| Peak-cell agreement, 200 scenarios at 40 dB-Hz, wideband | not measured in full, 98.91 % (one miss) over the 92 trials of the 9 parts of 20 that had finished | at least 99 % | `make wb-sweep-200` |
+| Peak-cell agreement, 200 scenarios at 40 dB-Hz, wideband | 99.50 % (one miss) | at least 99 % | `make wb-sweep-200` |
+| Worst peak-to-floor ratio error in the same sweep | 0.0103 dB | at most 0.1 dB | `make wb-sweep-200` |
 | Model's gap and resolution at each miss, narrowband and wideband | 0.00187 dB against 0.00068 dB rms, 0.00028 dB against 0.00063 dB rms, both near-ties | none | `sweep --part 4/4` with `--combine 4`, `make wb-sweep-200` |
 | Bank-conflict freedom of every pass type, 8 x 25, 8 x 125, 32 x 25 | proved, k-induction | proof | `formal_transform` |
 | Ordered, exactly-once job records (job intake unit, abstract neighbours) | proved, k-induction | proof | `formal_sequencer` |
@@ -158,7 +160,7 @@ measured it.
 
 The narrowband sweep misses one of 200 trials (PRN 30 of snapshot 3011, where
 the record names cell 25 and the model cell 7), and the wideband sweep one of
-its 40 (PRN 46 of snapshot 2000, cell 29 against the model's cell 40). The
+its 200 (PRN 46 of snapshot 2000, cell 29 against the model's cell 40). The
 sweeps follow every miss through the design's stages and print the model's
 gap between the two positions and the resolution that the rounding of the
 stored spectra and of the power word gives there. Both misses are near-ties,
@@ -384,7 +386,11 @@ Each line is a failing test, a missed target or a feature not yet built.
   store's part at 8 x 25 and 32 x 25 points with transform exponents kept to
   -40 .. 40. No test joins the two parts with a clipped spectrum at the top
   level.
-WB200_ISSUE
+- The test `wb_sweep` applies the 99 % target to the first 40 wideband
+  trials alone, where it allows no miss, and fails on the near-tie of
+  PRN 46 of snapshot 2000 (a model gap of 0.00028 dB against a resolution of
+  0.00063 dB rms). It is no entry of `make ci`. `make wb-sweep-200` measures
+  the requirement over all 200 trials and passes.
 - Layout covers partitions only (see Layout). `aq_top` has not been laid
   out, so a path between units is timed only before placement, where the
   whole narrowband design has a setup margin of 28.4 ps.
