@@ -206,8 +206,12 @@ Table 5 gives the commands.
    Command                                         Runs
    ==============================================  ==============================================
    ``make test``                                   Every test, with coverage data, then the
-                                                   ``coverage`` entry
+                                                   ``coverage`` and ``cover_points`` entries
    ``make coverage``                               The figures and cover points from the data
                                                    that ``make test`` left
+   ``scripts/coverage.py lines``                   The line and branch figures alone (entry
+                                                   ``coverage``)
+   ``scripts/coverage.py points``                  The cover point lists alone (entry
+                                                   ``cover_points``)
    ``make formal``                                 Every proof under ``dv/formal``
    ==============================================  ==============================================

@@ -231,9 +231,14 @@ def cover_points(build, points, entries, errors):
 
 
 def main():
+    # lines: line and branch figures only, points: cover point lists only
+    part = sys.argv[1] if len(sys.argv) > 1 else "all"
+    if part not in ("all", "lines", "points"):
+        print("usage: coverage.py [lines|points]")
+        return 2
     build = Path(os.environ.get("AQ_BUILD", REPO / "build"))
     build = build if build.is_absolute() else REPO / build
-    folder = build / "coverage" / "report"
+    folder = build / "coverage" / ("report" if part == "all" else "report_" + part)
     folder.mkdir(parents=True, exist_ok=True)
     errors = []
     try:
@@ -241,15 +246,21 @@ def main():
         if not files:
             raise ValueError("no coverage data at all")
         entries = read_exclusions(errors)
-        unit_figures(folder, merge(files, folder / "merged.dat"), entries, errors)
-        for name in BUILDS:
+        if part != "points":
+            unit_figures(folder, merge(files, folder / "merged.dat"), entries, errors)
+        for name in BUILDS if part != "lines" else ():
             mine = [path for path in files if path.name.startswith("top_%s_" % name)]
             if not mine:
                 errors.append("no top-level data of the %s build" % name)
                 continue
             cover_points(name, merge(mine, folder / ("top_%s.dat" % name)), entries, errors)
+
+        # An entry on a design file excludes line and branch points, any other a cover point
+        scope = file_list("rtl/aq_rtl.f")
         for entry in entries:
-            if entry.hits == 0:
+            design = any(fnmatch.fnmatch(name, entry.pattern) for name in scope)
+            checked = part == "all" or (part == "lines") == design
+            if entry.hits == 0 and checked:
                 errors.append("exclusions.txt:%d excludes nothing (%s)" % (entry.number,
                                                                            entry.pattern))
     except (ValueError, OSError) as error:

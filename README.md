@@ -98,13 +98,21 @@ the long runs (`top_sweep.*`, `make wb-sweep-200`, `make long`), whose paths
 the other tests also take, run on models without coverage
 (`top_build_nb_plain`, `top_build_wb_plain`). `make test` leaves the
 coverage data of every other simulating entry in `build/coverage/data`, and
-`make coverage` (also the last entry of the list) reports from that data and
-fails when it is missing. The sweeps run as four parts each (`top_sweep.1`
+`make coverage` reports from that data and fails when it is missing. Two
+entries at the end of the list run its parts: `coverage` checks the line and
+branch figures, and `cover_points` lists the test plan's cover points with
+their hits in each build. The sweeps run as four parts each (`top_sweep.1`
 to `top_sweep.4`) and a combining entry that checks all their trials. A
 listed known failure (`dv/known_failures.txt`) is reported as XFAIL on the
 closing lines and does not fail the run.
 
-CI_TIMES
+`make ci` took 37 minutes (2,238 s) in a clean clone on eight cores, with
+12,002 s of processor time in its tests, and no other job on the machine.
+Its time on two cores has not been measured. An earlier run under
+`taskset -c 0,1`, with the 40-trial wideband sweep, `top_speed_long` and
+`top_wb_t15` still in the list, had used 98 minutes when it was stopped
+with about 25 entries left. Those three runs then left `make ci`, which
+removes about 4,300 s of processor time.
 
 `make -j3 wb-sweep-200` runs the wideband sweep over the 200 trials of the
 requirement. The trials are drawn in five groups of 40, and the first group
@@ -154,8 +162,9 @@ measured it.
 | Model's gap and resolution at each miss, narrowband and wideband | 0.00187 dB against 0.00068 dB rms, 0.00028 dB against 0.00063 dB rms, both near-ties | none | `sweep --part 4/4` with `--combine 4`, `make wb-sweep-200` |
 | Bank-conflict freedom of every pass type, 8 x 25, 8 x 125, 32 x 25 | proved, k-induction | proof | `formal_transform` |
 | Ordered, exactly-once job records (job intake unit, abstract neighbours) | proved, k-induction | proof | `formal_sequencer` |
-| Line and branch coverage of the RTL, whole design | 98.8 % and 98.5 % | 90 % | `coverage` |
-| Lowest unit coverage (host lines, detect branches) | 96.9 % and 96.7 % | 90 % | `coverage` |
+| Line and branch coverage of the RTL, whole design | 98.8 % and 98.7 % | 90 % | `coverage` |
+| Lowest unit coverage (host lines, store branches) | 96.9 % and 96.6 % | 90 % | `coverage` |
+| Cover points of the test plan hit in every build where they apply | 58 of 96, 3 excluded as unreachable, 35 not hit (known issues) | every point | `cover_points` |
 | Mutants killed, 30 rows over every unit, half in control logic | 30 of 30, none waived | every row killed or waived, at most two waived | `make mutants` |
 
 The narrowband sweep misses one of 200 trials (PRN 30 of snapshot 3011, where
@@ -417,6 +426,24 @@ Each line is a failing test, a missed target or a feature not yet built.
 - The specification allows a stored spectrum to make its block available after
   the block has left the snapshot ring. The sequencer reuses stored spectra
   that way only when 2T <= S.
+- `cover_points` (failing, listed in `dv/known_failures.txt`): 35 cover
+  points have no hit in a build where they apply, 30 point and build pairs
+  in the wideband build and 8 in the narrowband build. In the wideband build no
+  present test reaches the AXI4 AR, AW and W backpressure, the AXI4-Lite AR
+  backpressure, a register request in the first clock after reset, a sample
+  in the first clock after fe_rst_n, fe_rst_n with a job in each capture
+  mode, rst_n in a read and in a write burst, the capture mode changes from
+  continuous, a capture gap and the tag invalidation after it, a SLVERR on a
+  descriptor read, a full result ring, an abort in the block wait, code
+  transform, refill, result and record write, a refill in groups of S/2, a
+  spectrum reused after its block left the ring, a peak at index N - 1 and a
+  16-point pass with shift 0. The narrowband build has no tie broken by cell,
+  no ZERO_POWER record (narrowband samples are never zero) and no 8-point
+  pass with a zero or negative shift. Neither build has a radix-5 first pass
+  with a negative shift, a narrowband last radix-5 pass with a negative
+  shift, a record with SATURATED, or a saturating pass (the specification's
+  bounds keep every pass below the clip). Most of the wideband points have
+  narrowband tests that would carry over.
 - The mutant runs are not part of `make ci`. The 30 rows and their 16
   baselines rebuild and rerun whole tests, which would take `make ci` past its
   time on two cores. `make mutants` runs them (30 of 30 killed in its last
