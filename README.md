@@ -107,7 +107,9 @@ listed known failure (`dv/known_failures.txt`) is reported as XFAIL on the
 closing lines and does not fail the run.
 
 `make ci` took 37 minutes (2,238 s) in a clean clone on eight cores, with
-12,002 s of processor time in its tests, and no other job on the machine.
+12,002 s of processor time in its tests, and no other job on the machine. In
+that run the cover point check was still part of the entry `coverage`,
+which failed on it, and it then became the entry `cover_points`.
 Its time on two cores has not been measured. An earlier run under
 `taskset -c 0,1`, with the 40-trial wideband sweep, `top_speed_long` and
 `top_wb_t15` still in the list, had used 98 minutes when it was stopped
