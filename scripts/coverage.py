@@ -20,6 +20,7 @@ from run_top_tests import file_list  # noqa: E402
 
 TARGET = 90.0
 EXCLUSIONS = REPO / "dv" / "coverage" / "exclusions.txt"
+DESIGN_LIST = "rtl/aq_rtl.f"
 BUILDS = ("nb", "wb")
 
 # Tests of these runners simulate and must leave data, unless they only build or
@@ -165,7 +166,7 @@ def summary(path):
 
 
 def unit_figures(folder, points, entries, errors):
-    scope = file_list("rtl/aq_rtl.f")
+    scope = file_list(DESIGN_LIST)
     units = {}
     dropped = 0
     seen = set()
@@ -256,7 +257,7 @@ def main():
             cover_points(name, merge(mine, folder / ("top_%s.dat" % name)), entries, errors)
 
         # An entry on a design file excludes line and branch points, any other a cover point
-        scope = file_list("rtl/aq_rtl.f")
+        scope = file_list(DESIGN_LIST)
         for entry in entries:
             design = any(fnmatch.fnmatch(name, entry.pattern) for name in scope)
             checked = part == "all" or (part == "lines") == design
