@@ -35,8 +35,8 @@ in two-flop synchronizers behind ``aq_sync``. Table 1 lists the units.
                        codes, lane prefetch
    aq_transform        Good-Thomas mapping, radix-5 and power-of-two        Working memory, 5 banks of N/5 x 40, 1R1W
                        Winograd passes, block floating point
-   aq_spectrum_store   Spectrum slots and code spectrum, shifted read,      Slots, 5 banks of S x N/5 x 32, code, 5 banks
-                       conjugate multiply                                   of N/5 x 32, single port
+   aq_spectrum_store   Spectrum slots and code spectrum, shifted read,      Slots, 5 banks of S x 2^ceil(log2(N/5)) x 32,
+                       conjugate multiply                                   code, 5 banks of N/5 x 32, single port
    aq_detect           Power, accumulation, peak and second peak, floor,    Accumulators, one per lane, banks of at most
                        ratio test                                           1,024 words per slot, 1R1W
    aq_sequencer        Job loop, slot tags, refills, abort, records         None
@@ -78,16 +78,19 @@ each offset and each cell set, the blocks are taken in groups of S (or S/2
 when 2T <= S, so that both offsets stay resident). The data transforms of a
 group are issued for blocks whose slot tag misses, then one correlation
 transform for each cell of the set and each block of the group. Table 3 gives
-the transform counts.
+the transform counts of a job whose spectra are not stored yet, with
+sets = 21/A per offset. The sequencer datasheet gives examples and the effect
+of stored spectra.
 
 .. table:: Table 3. Transforms per job
 
-   =========  ==========================  =======================
-   Case       Data transforms             Correlation transforms
-   =========  ==========================  =======================
-   T <= S     2 T, or 0 when resident     42 T
-   T > S      2 x sets per offset x T     42 T
-   =========  ==========================  =======================
+   ==========  ===================================  =======================
+   Case        Data transforms                      Correlation transforms
+   ==========  ===================================  =======================
+   T <= S      2 T                                  42 T
+   S < T < 2S  2 (T + (sets - 1) x 2 (T - S))       42 T
+   T >= 2S     2 x sets x T                         42 T
+   ==========  ===================================  =======================
 
 5. Budgets
 ==========
