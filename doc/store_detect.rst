@@ -333,7 +333,11 @@ no failing endpoint (``make synth SYN_TOP=aq_detect_flat
 SYN_FLIST=syn/aq_syn_units.f SYN_PARAMS="WIDEBAND=0"``, through the flat-port
 shell ``rtl/lint/aq_detect_flat.sv``). Nets are not buffered before
 placement, which is why the lanes, banks and lists drive wide loads from
-register copies. The wideband build has not been synthesized.
+register copies. The wideband detect has been synthesized alone only at the
+reduced size 32 x 25, with a worst setup slack of 455 ps (``make synth
+SYN_TOP=aq_detect_flat SYN_FLIST=syn/aq_syn_units.f SYN_PARAMS="WIDEBAND=1
+R5_DIGITS=2"``), and at full size only within the wideband ``aq_top``
+(``make synth SYN_BUILD=wb``).
 
 4. Verification
 ===============
@@ -370,7 +374,9 @@ sizes run a random job, a peak at index N - 1 and a full window.
    Reset in mid-stream                   Ready in the first clock after it, next job correct
    ====================================  ====================================================
 
-Table 7 gives the figures measured by ``dv/detect/run_detect_tests.py``. The
+Table 7 gives the figures measured by ``dv/detect/run_detect_tests.py`` in the
+entries ``detect_nb_200`` (8 x 25), ``detect_wb_800`` (32 x 25),
+``detect_nb_5000`` and ``detect_wb_20000`` of ``dv/testlist.txt``. The
 errors are the largest relative differences between the record and the
 float64 search over the jobs compared.
 
@@ -461,7 +467,7 @@ tops of section 2.4.
 .. table:: Table 10. Correlation transform SQNR, worst over the test
 
    ==================================  ============  ======================
-   Test                                SQNR          Make target
+   Test                                SQNR          Test list entry
    ==================================  ============  ======================
    zero_constant (narrowband)          61.6 dB       top_zero_constant
    basic (narrowband)                  76.0 dB       top_basic
