@@ -12,8 +12,9 @@ procedural code. Continuous assignments carry no point, and toggle coverage
 is not taken. The design is the file list ``rtl/aq_rtl.f``. Bound checkers,
 testbenches and the ASAP7 RAM tiles are outside the figures.
 
-Every simulation of ``make test`` runs once, on a build with assertions and
-coverage on, so the tests and the coverage report share their runs. The
+Every simulation of ``make test`` runs once, with assertions on, and all but
+the runs named below Table 1 also have coverage on, so the tests and the
+coverage report share their runs. The
 top-level, transform and detect runners compile their models with
 ``--coverage-line --coverage-user``, and each simulation writes its own data
 file into ``$AQ_BUILD/coverage/data/TEST``, where ``dv/run_tests.py`` points
@@ -33,12 +34,17 @@ Table 1 lists the runs that feed the figures.
    Testbench         Tests                                     Builds
    ================  ========================================  ==================================
    ``tb_top``        Every ``top_`` entry of                   Narrowband and wideband
-                     ``dv/testlist.txt`` that simulates,
-                     the sweep parts included
+                     ``dv/testlist.txt`` that simulates on
+                     a model with coverage
    ``tb_transform``  Every ``transform_`` entry except         8x25, 8x125, 32x25, 8x625, 32x625
                      ``transform_kernels``
    ``tb_detect``     Every ``detect_`` entry                   nb_200, wb_800, nb_5000, wb_20000
    ================  ========================================  ==================================
+
+The sweep parts (``top_sweep.1`` to ``top_sweep.4``), ``top_speed_long`` and
+``top_wb_t15`` run on the models without coverage, so they are not in the
+figures, and neither are ``make wb-sweep-200`` and the ``model`` test, which
+simulates nothing. The paths they take are also taken by other tests.
 
 Coverage builds are compiled with ``-O1`` instead of ``-O2``, because gcc
 takes over 20 minutes at ``-O2`` on the instrumented top-level model and under
@@ -132,8 +138,8 @@ set by the detector.
 ===================
 
 ``make coverage`` prints the figures of every unit and the total as
-``FIGURE: coverage`` lines, then every point not hit. The figures of the
-current flow are given in the README once measured.
+``FIGURE: coverage`` lines, then every point not hit. The README gives the
+figures of the last run, measured by the entry ``coverage``.
 
 5. Points not hit
 =================
@@ -173,12 +179,19 @@ each build's top-level runs, and sources annotated with the hit counts by
 ================
 
 ``make formal`` runs ``scripts/formal.sh``, which runs every
-``dv/formal/*/run_formal.sh`` into its own output folder and reads the status
+``dv/formal/*/run_formal.sh`` (the sequencer and transform folders) into its
+own output folder and reads the status
 file of every task of every ``.sby`` file in that folder. A task passes only
 with the status PASS. FAIL, UNKNOWN, ERROR, a missing status and a folder that
 runs past ``FORMAL_TIMEOUT`` (1,800 s by default) fail the run. The line of
 each task gives its mode and depth. A prove task is a k-induction proof and
 holds for any length when it passes. A cover task searches to its depth.
+
+Three proofs have no ``run_formal.sh`` and run only as entries of
+``dv/testlist.txt``: ``formal_store_saturated`` (``dv/formal/store``, depth 4,
+described in the store datasheet), and ``formal_seq_saturated`` and
+``formal_fetch_chip`` (``dv/mutants``, depths 24 and 8, described in the
+mutation test document). ``make formal`` does not run them.
 
 Table 4 gives the results measured by ``make formal``. The run took 8
 minutes with two parallel jobs.
@@ -213,5 +226,6 @@ Table 5 gives the commands.
                                                    ``coverage``)
    ``scripts/coverage.py points``                  The cover point lists alone (entry
                                                    ``cover_points``)
-   ``make formal``                                 Every proof under ``dv/formal``
+   ``make formal``                                 The proofs of ``dv/formal/sequencer`` and
+                                                   ``dv/formal/transform``
    ==============================================  ==============================================
