@@ -672,9 +672,11 @@ those points.
 ==========
 
 The tests print each figure on a line starting with ``FIGURE:``. Table 11 gives
-where each is measured. The default set is measured by ``make test`` through
-``dv/top/run_top_tests.py``, and the long tests by the same script with the
-argument ``long``.
+where each is measured. Each test runs as the entry ``top_NAME`` of
+``dv/testlist.txt`` in ``make test`` and ``make ci``, except ``speed_long``
+and ``wb_t15``, which run in ``make long``, ``wb_sweep_long``, which runs in
+``make wb-sweep-200``, and ``wb_sweep``, which has no entry and runs only as
+``dv/top/run_top_tests.py wb_sweep``.
 
 .. table:: Table 11. Figures
 
@@ -765,17 +767,19 @@ resolution. Neither miss points to an arithmetic fault of the design.
                               cell, index  cell, index  (dB)        (dB rms)    wipe-off    gap (dB)
                                                                                 (dB)
    =====  ==================  ===========  ===========  ==========  ==========  ==========  ==========  ========  ====================
-   NB     Snapshot 3011,      25, 3,021    7, 3,396     0.00187     0.00068     -0.00230    -0.00185    Near-tie  ``sweep --part 4/4``
-          PRN 30                                                                                                  and ``--combine 4``
-   WB     Snapshot 2000,      29, 15,586   40, 2,682    0.00028     0.00063     -0.00040    -0.00078    Near-tie  ``wb-sweep-200``,
-          PRN 46                                                                                                  part 3
+   NB     Snapshot 3011,      25, 3,021    7, 3,396     0.00187     0.00068     -0.00230    -0.00185    Near-tie  ``top_sweep.4``
+          PRN 30                                                                                                  and ``top_sweep``
+   WB     Snapshot 2000,      29, 15,586   40, 2,682    0.00028     0.00063     -0.00040    -0.00078    Near-tie  ``make
+          PRN 46                                                                                                  wb-sweep-200``,
+                                                                                                                  part 3
    =====  ==================  ===========  ===========  ==========  ==========  ==========  ==========  ========  ====================
 
 10. Running the tests
 =====================
 
-The tests build the testbench once per build under ``build/top_verify`` with
-Verilator. Table 14 gives the commands.
+The tests run on one Verilator model of the testbench per build and write
+their case folders under ``build/top_verify``, or under the folder given by
+``--build-dir``. Table 14 gives the commands.
 
 .. table:: Table 14. Commands
 
@@ -783,7 +787,8 @@ Verilator. Table 14 gives the commands.
    Command                                              Runs
    ===================================================  ==============================================
    ``dv/top/run_top_tests.py``                          The default set
-   ``dv/top/run_top_tests.py long``                     The long wideband tests
+   ``dv/top/run_top_tests.py long``                     The long tests, ``speed_long`` and the
+                                                        wideband ones
    ``dv/top/run_top_tests.py sweep --count 200``        The sweep with a given number of trials
    ``dv/top/run_top_tests.py wb_sweep``                 The short wideband sweep of 40 trials
    ``make -j3 wb-sweep-200``                            ``wb_sweep_long`` in 20 parts, three at a
@@ -800,7 +805,10 @@ Every test builds on the shared model of its build in ``$AQ_BUILD/models/top``
 (``build/models/top`` by default). The model is built once, under a file lock,
 so tests in separate processes wait for the first build and then reuse it.
 It is compiled with assertions and with line and user coverage, and every
-simulation writes its own coverage data file (see ``doc/coverage.rst``).
+simulation writes its own coverage data file (see ``doc/coverage.rst``). With
+``--no-coverage`` a test uses a second model of its build without coverage,
+which simulates about twice as fast. The entries ``top_build_nb_plain`` and
+``top_build_wb_plain`` build these models for the sweeps and the long runs.
 
 In ``dv/testlist.txt`` each top-level test is an entry of its own, and the
 sweeps run as four parts and a combining entry. A test that is expected to
