@@ -161,7 +161,7 @@ measured it.
 | Worst peak-to-floor ratio error in the same sweep | 0.0080 dB | at most 0.1 dB | `top_sweep` |
 | Peak-cell agreement, 200 scenarios at 40 dB-Hz, wideband | 99.50 % (one miss) | at least 99 % | `make wb-sweep-200` |
 | Worst peak-to-floor ratio error in the same sweep | 0.0103 dB | at most 0.1 dB | `make wb-sweep-200` |
-| Model's gap and resolution at each miss, narrowband and wideband | 0.00187 dB against 0.00068 dB rms, 0.00028 dB against 0.00063 dB rms, both near-ties | none | `sweep --part 4/4` with `--combine 4`, `make wb-sweep-200` |
+| Model's gap and resolution at each miss, narrowband and wideband | 0.00187 dB against 0.00068 dB rms, 0.00028 dB against 0.00063 dB rms, both near-ties | none | `top_sweep.4` with `top_sweep`, `make wb-sweep-200` |
 | Bank-conflict freedom of every pass type, 8 x 25, 8 x 125, 32 x 25 | proved, k-induction | proof | `formal_transform` |
 | Ordered, exactly-once job records (job intake unit, abstract neighbours) | proved, k-induction | proof | `formal_sequencer` |
 | Line and branch coverage of the RTL, whole design | 98.8 % and 98.7 % | 90 % | `coverage` |
@@ -179,7 +179,7 @@ with gaps below three times that resolution, and in both the carrier table's
 phase rounding in the wipe-off moves the gap most. Section 8 of
 `doc/verification_top.rst` gives the method and the figures. The narrowband
 figures come from a rerun of the sweep part that holds snapshot 3011
-(`sweep --part 4/4`, 838 CPU-seconds for its 48 trials).
+(`top_sweep.4`, 838 CPU-seconds for its 48 trials).
 
 The transform counts are checked in order, kind, epoch and offset
 against a replay of the specified schedule. For S < T < 2S the plan's table
