@@ -181,11 +181,11 @@ Table 5 gives the figures printed by ``make test`` (tests
    ============  ============================================  ==================  ==================
    sqnr_5000     Worst SQNR, uniform                           89.95 dB            >= 70 dB
    sqnr_5000     Worst SQNR, Gaussian                          88.75 dB            >= 70 dB
-   sqnr_5000     Cycles per transform, first input to last     5,361               <= 6,000
+   sqnr_5000     Cycles per transform, first input to last     5,374               <= 6,000
                  output
    sqnr_20000    Worst SQNR, uniform                           88.73 dB            >= 70 dB
    sqnr_20000    Worst SQNR, Gaussian                          86.74 dB            >= 70 dB
-   sqnr_20000    Cycles per transform, first input to last     26,135              <= 27,500
+   sqnr_20000    Cycles per transform, first input to last     26,150              <= 27,500
                  output
    reduced       Worst SQNR at 8 x 25, 8 x 125, 32 x 25        92.81, 90.18,       >= 70 dB
                                                                87.34 dB
@@ -198,8 +198,8 @@ Table 5 gives the figures printed by ``make test`` (tests
    reset         Worst SQNR after reset at 8 x 125, 8 x 625    90.60, 89.90 dB     >= 70 dB
    ============  ============================================  ==================  ==================
 
-Back to back, a new transform starts every 5,362 cycles at 5,000 points and
-every 26,136 cycles at 20,000 points.
+Back to back, a new transform starts every 5,375 cycles at 5,000 points and
+every 26,151 cycles at 20,000 points.
 
 6. Running
 ==========
