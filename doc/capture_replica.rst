@@ -102,13 +102,13 @@ The writer writes a block only if it has written every earlier block since
 the last restart, or if the block is the first aligned block (a multiple of 4
 in narrowband, any block in wideband) after a restart. A block is complete
 when its last word is written. The window then becomes [max(R, e - (D - 2)),
-e] for the newest complete block e and the restart epoch R. Table 3 lists
-what happens to the window.
+e] for the newest complete block e and the restart epoch R.
 
 The window takes in a block in the clock after the decision on its last word,
 which is one clock before that word is presented to the RAM. A read cannot
 overtake the word, because the write holds the snapshot port in that clock
-and the RAM serves its requests in order.
+and the RAM serves its requests in order. Table 3 lists what happens to the
+window on each cause.
 
 .. table:: Table 3. Window and event rules
 

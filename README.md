@@ -58,6 +58,8 @@ The interface specification is `doc/interface.rst`, and the register header is
 
 ## Repository
 
+The repository holds the folders below.
+
 | Folder | Contents |
 | --- | --- |
 | `rtl/` | RTL, file lists `aq_rtl.f`, `aq_nb.f`, `aq_wb.f`, lint waivers |
