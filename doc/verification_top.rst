@@ -317,8 +317,8 @@ reach fails that test.
                                                          record rewritten after RESUME
    Result ring full          ring_full           NB      Engine waits until RES_CONS moves               Ring of two entries, wrap
    Abort                     abort               NB      Idle, after the last transform start and        Each case reached by transform count or
-                                                         during the record write are dropped; mid-       write address
-                                                         search only the target is ABORTED
+                                                         in the record write are dropped, and            write address
+                                                         mid-search only the target is ABORTED
    Engine reset              reset_engine        NB      Register access in the first clock, reset       Reset inside a read burst and inside a
                                                          values, full job after                          record write burst
    Front-end reset           reset_frontend      NB      CAPTURE_GAP, old epochs dropped, restart at     Reset mid-block, mid-job and while a job
