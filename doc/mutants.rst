@@ -104,9 +104,9 @@ control rows. A unit's rows join the run once its own tests pass.
    Host                              3        1         Drawn
    Capture                           2        2         Drawn
    Common wrappers (``rtl/common``)  1        1         Drawn
-   Detect                            1        3         Drawn    
-   Spectrum store                    1        1         Drawn    
-   Replica                           0        2         Drawn    
+   Detect                            1        3         Drawn
+   Spectrum store                    1        1         Drawn
+   Replica                           0        2         Drawn
    Total                             15       15
    ================================  =======  ========  =========
 
