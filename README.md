@@ -78,9 +78,10 @@ make ci
 ```
 
 It runs lint (Verilator `-Wall` and slang on both builds), elaboration
-(Yosys with `read_slang`, no latch, loop, undriven or multiply driven net), and
-every test of `dv/testlist.txt` but the long runs named below (unit and
-top-level testbenches, the proofs and coverage), and it ends with the line
+(Yosys with `read_slang`, no latch, asynchronous reset, loop, undriven or
+multiply driven net), and every test of `dv/testlist.txt` but the long runs
+named below (unit and top-level testbenches, the proofs and coverage), and
+it ends with the line
 `N passed, N failed`. `.ci/run` checks and installs the tools and then calls
 `make ci`. `make lint`, `make elab`, `make test`, `make coverage` and
 `make formal` run the parts. Three targets run outside `make ci`, because
