@@ -34,6 +34,7 @@ the parts of the testbench.
    aq_model.py             Float64 search model, descriptor and record layouts
    aq_schedule.py          Replay of the search loop and the spectrum slot tags
    aq_scenario.py          Codes, satellites, noise, quantization and case folders
+   aq_miss.py              Analysis of the sweep misses (section 9)
    ======================  ====================================================================
 
 The engine clock runs at 600 MHz. The front-end clock runs at 5 MHz
