@@ -96,11 +96,11 @@ clean:
 # =============================================================================
 # Wideband detection sweep of 200 trials
 # =============================================================================
-# Too long for make ci, which runs the first 40 of these trials as top_wb_sweep.
+# Too long for make ci. The first 40 trials are those of the test wb_sweep.
 # Each part is one simulation of 8 or 12 trials, and make -j sets how many run
 # at once. A failing part does not stop the others, because its failures are
 # saved with its trials and fail the combining run, as does a missing part.
-# The parts run on the wideband model without coverage, as in make ci.
+# The parts run on the wideband model without coverage.
 WB_SWEEP_PARTS := 20
 WB_SWEEP_DIR    = $(BUILD)/top/wb_sweep_long
 WB_SWEEP_STEPS := $(addprefix wb-sweep-200.,$(shell seq $(WB_SWEEP_PARTS)))
@@ -257,7 +257,9 @@ mutants:
 # =============================================================================
 # Every top-level, transform and detect simulation of make test runs on a
 # build with coverage on. make coverage merges the data those runs left and
-# fails when it is missing. make formal runs every proof under dv/formal.
+# fails when it is missing. make formal runs the proof folders of dv/formal
+# that have a run_formal.sh (sequencer and transform). The store proof and the
+# two proofs in dv/mutants run only as their own entries of make ci.
 .PHONY: coverage formal
 
 coverage:

@@ -252,7 +252,8 @@ otherwise. Table 6 gives the layout.
    3     63:32    START_EPOCH from the descriptor
    ====  =======  ===============================================================
 
-A power is its mantissa times 2^EXP. A nonzero PEAK has bit 31 set. Job
+A power is its mantissa times 2^EXP. A nonzero PEAK has bit 31 set, except
+when EXP is held at -128, where the mantissas are shifted right instead. Job
 sequence numbers count descriptors in ring order from 0 after reset, one per
 descriptor, whatever its outcome.
 
