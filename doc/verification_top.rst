@@ -372,6 +372,18 @@ reach fails that test.
                                                          reset values, a job after
    Stored spectra reuse      stored_after_wrap   NB      Job on a block that left the ring, OK from      Epoch 0 older than OLDEST_EPOCH, another
                                                          its stored spectra with no data transform       centre DATA_UNAVAILABLE
+   Wideband host corners     wb_host_cover       WB      Reset values after rst_n with requests valid    Requests in the first clock, rst_n in a
+                                                         as it rises and in a read and a write burst,    descriptor read and a record write,
+                                                         ring of two entries, ABORTED records and        backpressure on AR, AW and W, ring full,
+                                                         ABORT_SEQ, DESC_ERROR, T = 2 OK after them,     aborts while waiting, in a code and a data
+                                                         a job on epoch 0 after it left the ring OK      transform, after the last done and in the
+                                                         with no data transform, late aborts dropped     record write, descriptor SLVERR, group of
+                                                                                                         S/2 blocks, model peak at N - 1
+   Wideband capture corners  wb_capture_cover    WB      One job OK across fe_rst_n in continuous,       fe_rst_n in each mode with the job
+                                                         one-shot and stopped capture, CAPTURE_GAP       searched, sample at the edge that samples
+                                                         only while capture runs, window kept while      ``fe_rst_n`` high, continuous to one-shot,
+                                                         stopped, DATA_UNAVAILABLE for the same centre   one-shot to continuous and continuous to
+                                                         across the gaps, a later job OK                 stop, tags flushed after the gaps
    Every transform           every test          NB, WB  SQNR of 50 dB against ``numpy.fft.fft``, span   Code, data and correlation kinds
                                                          within the transform speed, transform
                                                          protocol, code and data inputs within 40 dB of
@@ -391,6 +403,10 @@ The tests ``abort_states``, ``wb_abort_states``, ``abort_early``,
 ``axi_errors``, ``wb_axi_errors``, ``reset_first_clock``, ``peak_corners``,
 ``wb_peak_corners``, ``capture_changes``, ``fe_reset_modes`` and
 ``stored_after_wrap`` are in ``dv/top/top_cover_tests.py``.
+The tests ``wb_host_cover`` and ``wb_capture_cover`` are in
+``dv/top/top_wb_cover_tests.py``. Each runs the wideband versions of several
+of these narrowband tests in one simulation, with the shortest jobs that
+reach their points, because a wideband job takes about four times as long.
 
 6.1 Scenarios of the cover points
 ---------------------------------
@@ -409,43 +425,47 @@ or abandon, as recorded by the transform monitor, or the test fails.
    ==========================================  ===========================================================
    Status OK, DESC_ERROR, CODE_ERROR           basic, desc_error, code_error, axi_errors, wb_axi_errors
    Status BAD_DESCRIPTOR                       bad_descriptor, wb_limits, abort_states, axi_errors
-   Status DATA_UNAVAILABLE                     data_unavailable, capture_changes, stored_after_wrap
-   Status ABORTED                              abort, abort_states, wb_abort_states, abort_waiting
+   Status DATA_UNAVAILABLE                     data_unavailable, capture_changes, stored_after_wrap,
+                                               wb_host_cover, wb_capture_cover
+   Status ABORTED                              abort, abort_states, wb_abort_states, abort_waiting,
+                                               wb_host_cover
    Flag DETECT set and clear                   basic, back_to_back, zero_constant
    Flag SATURATED                              None, see ``clip_reuse`` in section 11
    Flag ZERO_POWER, zero floor                 zero_power, wb_zero_constant (wideband only, because
                                                narrowband samples are never zero)
    Abort with no job                           abort, abort_states, wb_abort_states
    Abort in the descriptor and chip fetch      abort_states, wb_abort_states
-   Abort in the code and data transforms       abort_early
+   Abort in the code and data transforms       abort_early, wb_host_cover
    Abort in a correlation transform            abort, abort_states, wb_abort_states
-   Abort after the last correlation, in the    abort, abort_states
+   Abort after the last correlation, in the    abort, abort_states, wb_host_cover
    result and in the record write
-   Abort while the job waits for a block       abort_waiting
+   Abort while the job waits for a block       abort_waiting, wb_host_cover
    Abort with jobs queued                      abort, abort_states, wb_abort_states
    ABORT_DROPPED                               abort, abort_states, wb_abort_states
    Descriptor queue full while a job runs      abort_states, wb_abort_states, back_to_back
-   Result ring full                            ring_full
+   Result ring full                            ring_full, wb_host_cover
    Record write error, then RESUME             record_error, axi_errors, wb_axi_errors
-   SLVERR and DECERR, descriptor read          desc_error, axi_errors, wb_axi_errors
+   SLVERR and DECERR, descriptor read          desc_error, axi_errors, wb_axi_errors, wb_host_cover
    SLVERR and DECERR, chip read                code_error, axi_errors, wb_axi_errors
    SLVERR and DECERR, record write             record_error, axi_errors, wb_axi_errors
-   Backpressure on AR, R, AW, W and B          back_to_back, reset_engine
+   Backpressure on AR, R, AW, W and B          back_to_back, reset_engine, wb_host_cover
    Backpressure on AXI4-Lite B and R           Every test (random ready delays of the register driver)
-   Request in the first clock after rst_n      reset_first_clock
-   Sample at the first edge after fe_rst_n     fe_reset_modes
+   Request in the first clock after rst_n      reset_first_clock, wb_host_cover
+   Sample at the first edge after fe_rst_n     fe_reset_modes, wb_capture_cover
    fe_rst_n with a job running                 reset_frontend (continuous), fe_reset_modes (one-shot,
-                                               stopped)
-   rst_n in a read and in a write burst        reset_engine
-   Capture modes and changes                   capture_modes, capture_changes, unaligned_start
+                                               stopped), wb_capture_cover (all three)
+   rst_n in a read and in a write burst        reset_engine, wb_host_cover
+   Capture modes and changes                   capture_modes, capture_changes, unaligned_start,
+                                               wb_capture_cover
    Pin abandons a block in progress, overrun   residency, wb_residency, overrun_restart, wb_t15
-   Gap, then tag invalidation                  tag_gap
+   Gap, then tag invalidation                  tag_gap, wb_capture_cover
    Job on the oldest resident epoch            residency, wb_residency
-   Refill in groups of S and of S/2            speed (T = 16 and 17, T = 8), wb_schedule
+   Refill in groups of S and of S/2            speed (T = 16 and 17, T = 8), wb_schedule, wb_host_cover
+                                               (T = 2)
    Tag hit and tag miss                        speed, sweep, wb_schedule
-   Stored spectrum after its block left        stored_after_wrap
+   Stored spectrum after its block left        stored_after_wrap, wb_host_cover
    the ring
-   Peak at index 0 and N - 1                   peak_corners, wb_peak_corners, corners
+   Peak at index 0 and N - 1                   peak_corners, wb_peak_corners, corners, wb_host_cover
    Peak in cells 0 and 41                      corners, peak_corners, wb_peak_corners
    Ties broken by cell and by index            peak_corners
    Second peak just past the exclusion         peak_corners, wb_peak_corners

@@ -2291,6 +2291,11 @@ import top_cover_tests  # noqa: E402
 
 TESTS += top_cover_tests.tests(sys.modules[__name__])
 
+# Wideband tests for the cover points that only the narrowband tests reached
+import top_wb_cover_tests  # noqa: E402
+
+TESTS += top_wb_cover_tests.tests(sys.modules[__name__])
+
 
 class Context:
     def __init__(self, args):

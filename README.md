@@ -428,24 +428,20 @@ Each line is a failing test, a missed target or a feature not yet built.
 - The specification allows a stored spectrum to make its block available after
   the block has left the snapshot ring. The sequencer reuses stored spectra
   that way only when 2T <= S.
-- `cover_points` (failing, listed in `dv/known_failures.txt`): 35 cover
-  points have no hit in a build where they apply, 30 point and build pairs
-  in the wideband build and 8 in the narrowband build. In the wideband build no
-  present test reaches the AXI4 AR, AW and W backpressure, the AXI4-Lite AR
-  backpressure, a register request in the first clock after reset, a sample
-  in the first clock after fe_rst_n, fe_rst_n with a job in each capture
-  mode, rst_n in a read and in a write burst, the capture mode changes from
-  continuous, a capture gap and the tag invalidation after it, a SLVERR on a
-  descriptor read, a full result ring, an abort in the block wait, code
-  transform, refill, result and record write, a refill in groups of S/2, a
-  spectrum reused after its block left the ring, a peak at index N - 1 and a
-  16-point pass with shift 0. The narrowband build has no tie broken by cell,
-  no ZERO_POWER record (narrowband samples are never zero) and no 8-point
-  pass with a zero or negative shift. Neither build has a radix-5 first pass
-  with a negative shift, a narrowband last radix-5 pass with a negative
-  shift, a record with SATURATED, or a saturating pass (the specification's
-  bounds keep every pass below the clip). Most of the wideband points have
-  narrowband tests that would carry over.
+- `cover_points` (failing, listed in `dv/known_failures.txt`): 9 cover points
+  have no hit in a build where they apply, 4 point and build pairs in the
+  wideband build and 8 in the narrowband build. The wideband build has no
+  16-point pass with shift 0, and none can occur. The radix-5 pass before it
+  is shifted so that its largest output component is at least 2^14.5, so the
+  block floating point rule (Anticosti-ACQ transform engine, section 6) gives
+  the 16-point pass a shift of 1 or more, and an all-zero block gives -14. The
+  narrowband build has no tie broken by cell, no ZERO_POWER record (narrowband
+  samples are never zero) and no 8-point pass with a zero or negative shift.
+  Neither build has a radix-5 first pass with a negative shift, a narrowband
+  last radix-5 pass with a negative shift, a record with SATURATED, or a
+  saturating pass (the specification's bounds keep every pass below the clip).
+  The other wideband points of the test plan are reached by `wb_host_cover`
+  and `wb_capture_cover`.
 - The mutant runs are not part of `make ci`. The 30 rows and their 16
   baselines rebuild and rerun whole tests, which would take `make ci` past its
   time on two cores. `make mutants` runs them (30 of 30 killed in its last
