@@ -431,18 +431,19 @@ Each line is a failing test, a missed target or a feature not yet built.
 - The specification allows a stored spectrum to make its block available after
   the block has left the snapshot ring. The sequencer reuses stored spectra
   that way only when 2T <= S.
-- `cover_points` (failing, listed in `dv/known_failures.txt`): 9 cover points
-  have no hit in a build where they apply, 4 point and build pairs in the
-  wideband build and 8 in the narrowband build. The wideband build has no
-  16-point pass with shift 0, and none can occur. The radix-5 pass before it
-  is shifted so that its largest output component is at least 2^14.5, so the
-  block floating point rule (Anticosti-ACQ transform engine, section 6) gives
-  the 16-point pass a shift of 1 or more, and an all-zero block gives -14. The
-  narrowband build has no tie broken by cell, no ZERO_POWER record (narrowband
-  samples are never zero) and no 8-point pass with a zero or negative shift.
-  Neither build has a radix-5 first pass with a negative shift, a narrowband
-  last radix-5 pass with a negative shift, a record with SATURATED, or a
-  saturating pass (the specification's bounds keep every pass below the clip).
+- `cover_points` (failing, listed in `dv/known_failures.txt`): 8 cover points
+  have no hit in a build where they apply, 3 point and build pairs in the
+  wideband build and 8 in the narrowband build. The narrowband build has no
+  tie broken by cell, no ZERO_POWER record (narrowband samples are never zero)
+  and no 8-point pass with a zero or negative shift. Neither build has a
+  radix-5 first pass with a negative shift, a narrowband last radix-5 pass
+  with a negative shift, a record with SATURATED, or a saturating pass (the
+  specification's bounds keep every pass below the clip). The wideband
+  16-point pass with shift 0 is excluded as unreachable: the radix-5 pass
+  before it is shifted so that its largest output component is at least
+  2^14.5, so the block floating point rule of the transform document
+  (section 6) gives the 16-point pass a shift of 1 or more, and an all-zero
+  block gives -14.
   The other wideband points of the test plan are reached by `wb_host_cover`
   and `wb_capture_cover`.
 - The mutant runs are not part of `make ci`. The 30 rows and their 16
