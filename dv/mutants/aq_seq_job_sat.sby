@@ -3,7 +3,7 @@ mode prove
 depth 24
 
 [engines]
-smtbmc yices
+smtbmc bitwuzla
 
 [script]
 read_slang aq_pkg.sv aq_seq_job.sv aq_seq_job_prove.sv aq_seq_job_sat_prove.sv --top aq_seq_job_prove -G CHECK_BOUND=0

@@ -12,7 +12,11 @@ reach: mode cover
 reach: depth 60
 
 [engines]
-smtbmc yices
+# bitwuzla reaches depth 60 in two thirds of the time yices takes, but
+# yices finds the cover traces faster.
+prove: smtbmc bitwuzla
+bound: smtbmc bitwuzla
+reach: smtbmc yices
 
 [script]
 prove: read_slang aq_pkg.sv aq_seq_job.sv aq_seq_job_prove.sv --top aq_seq_job_prove -G CHECK_BOUND=0

@@ -12,7 +12,7 @@ root=$(cd "$here/../../.." && pwd)
 out=${1:-$root/build/formal/sequencer}
 jobs=${FORMAL_JOBS:-2}
 
-for tool in sby yosys yices-smt2; do
+for tool in sby yosys bitwuzla yices-smt2; do
   if ! command -v "$tool" > /dev/null; then
     echo "FAIL: $tool not found"
     exit 1
