@@ -126,12 +126,14 @@ and the RAM serves its requests in order.
    ===============================  ===========================  ===================================
 
 A one-shot capture counts complete blocks from its last restart, so after
-CAPTURE_DONE the window holds exactly K blocks. A one-shot START with K = 0
-stops at once with CAPTURE_DONE. The four events of ``aq_capture_ctl_if``
-are one-clock pulses and at most one of them is high in any clock. Events
-raised in the same clock wait in a pending bit and leave in the order done,
-overflow, gap, overrun. The epoch gap (``aq_epoch_if.gap``) is a separate
-one-clock pulse in the first clock that shows the cleared window.
+CAPTURE_DONE the window holds exactly K blocks, or the D - 1 newest when K is
+above D - 1. K and the count have ``CAP_BLOCKS_W`` (8) bits in both builds. A
+one-shot START with K = 0 clears the window and stops at once with
+CAPTURE_DONE. The four events of ``aq_capture_ctl_if`` are one-clock pulses
+and at most one of them is high in any clock. Events raised in the same clock
+wait in a pending bit and leave in the order done, overflow, gap, overrun.
+The epoch gap (``aq_epoch_if.gap``) is a separate one-clock pulse in the
+first clock that shows the cleared window.
 
 2.4 Pinning
 -----------
@@ -310,6 +312,8 @@ check.
                    that complete it. Grant only on request, always when the port is
                    free, never with a write. Read data exactly two clocks after a
                    grant. Addresses below 40,000. Events one-hot and one clock long.
+                   A one-shot takes fewer than K blocks into the window while it
+                   runs, and exactly K since the last clear when it stops by itself.
    aq_replica_chk  Start only while ready and only for code or data. Beats only while
                    a command runs, indexes 0 to N/5 - 1 in order, all of them before
                    ready. Snapshot reads only for data commands, held until granted,

@@ -106,7 +106,7 @@ a write to a read-only register is ignored with OKAY.
    0x038   RES_CONS      RW    [15:0] consumer index, written by the host
    0x03C   RES_PROD      RO    [15:0] producer index, kept by the engine
    0x040   CAP_CTRL      RW    [1:0] MODE (0 stop, 1 continuous, 2 one-shot), [4] START (write 1, reads 0)
-   0x044   CAP_BLOCKS    RW    [6:0] K, blocks of a one-shot capture, 1 to D - 1
+   0x044   CAP_BLOCKS    RW    [7:0] K, blocks of a one-shot capture, 1 to D - 1
    0x048   NEWEST_EPOCH  RO    Epoch of the newest complete block
    0x04C   OLDEST_EPOCH  RO    Epoch of the oldest resident block
    0x050   ABORT         WO    Any write requests an abort
@@ -291,9 +291,17 @@ continues, so no record is lost or duplicated.
 
 Writing CAP_CTRL with START set starts capture in the mode given by MODE in
 the same write. Continuous capture runs until stopped. One-shot capture takes
-CAP_BLOCKS blocks and then stops with CAPTURE_DONE. Writing MODE 0 (stop)
-stops capture at once, and the partial block is dropped. STATUS.CAPTURE_RUNNING
-is high from the START write until capture stops.
+K blocks and then stops with CAPTURE_DONE, K being the value of CAP_BLOCKS at
+the START write. The blocks are counted from the last start or restart
+(section 8.4), so the window then holds the K blocks. Writing MODE 0 (stop)
+stops capture at once, and the partial block is dropped.
+STATUS.CAPTURE_RUNNING is high from the START write until capture stops.
+
+CAP_BLOCKS holds any value from 0 to 255 in both builds. A one-shot START with
+K = 0 clears the window like any START, leaves capture stopped and sets
+CAPTURE_DONE at once. A K above D - 1, which only the wideband build allows,
+captures K blocks like continuous capture and then stops with CAPTURE_DONE,
+and the window then holds the D - 1 newest of them.
 
 8.2 Epochs and residency
 ------------------------

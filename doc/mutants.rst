@@ -218,8 +218,8 @@ were killed, and none is waived.
    14  Host       control   stuck_at_zero           aq_host_regs.sv:229                  registers       killed
    15  Host       control   flip_constant           aq_host_fetch.sv:274                 fetch_chip      killed
    16  Host       datapath  stuck_at_zero           aq_host.sv:141                       zero_power      killed
-   17  Capture    control   flip_constant           aq_capture_writer.sv:376             reset_frontend  killed
-   18  Capture    control   invert_condition        aq_capture_writer.sv:375             reset_frontend  killed
+   17  Capture    control   flip_constant           aq_capture_writer.sv:380             reset_frontend  killed
+   18  Capture    control   invert_condition        aq_capture_writer.sv:379             reset_frontend  killed
    19  Capture    datapath  stuck_at_zero           aq_capture_packer.sv:57              basic           killed
    20  Capture    datapath  stuck_at_zero           aq_capture.sv:226                    basic           killed
    21  Common     control   stuck_at_zero           aq_async_fifo.sv:141                 async_fifo      killed

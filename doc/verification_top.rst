@@ -280,9 +280,10 @@ reach fails that test.
    ========================  ==================  ======  ==============================================  ==========================================
    Model                     model               None    Planted satellites, N^4, layouts, checker,      Checker fails a corrupted transform and a
                                                          schedule replay against the sequencer's table   span of 6,001
-   Registers                 registers           NB      ID, BUILD, masks, RO writes, unmapped SLVERR,   Read accepted in or after the write's
-                                                         ring registers locked while enabled, W1C, irq,  clock
-                                                         read and write in one clock
+   Registers                 registers,          NB, WB  ID, BUILD, masks, RO writes, unmapped SLVERR,   Read accepted in or after the write's
+                             wb_registers                ring registers locked while enabled, W1C, irq,  clock
+                                                         read and write in one clock, CAP_BLOCKS of 128
+                                                         to 255 read back, one-shot K = 0 CAPTURE_DONE
    Search, three satellites  basic, wb_basic     NB, WB  Record against model, RECORD interrupt,         One OK record
                                                          transform order
    Detection agreement       sweep               NB      Peak position agreement, ratio within 0.1 dB,   200 trials at 40 dB-Hz, 4 codes per
@@ -339,7 +340,9 @@ reach fails that test.
    Front-end overflow        fe_overflow         NB      CAPTURE_OVERFLOW, CAPTURE_GAP and irq, window   A word dropped at a full FIFO
                                                          cleared, later job OK
    Past block                past_epoch          NB      DATA_UNAVAILABLE at once for a past block that  Job taken while the window is empty
-                                                         is not resident
+                                                         is not resident, one-shot of K = 200 with
+                                                         CAPTURE_DONE, window and a job on its last
+                                                         block
    Zero power                zero_power          WB      ZERO_POWER in the record, IRQ_STATUS and irq    All-zero wideband block
    Abort while waiting       abort_waiting       NB      ABORTED record and ABORT_SEQ                    Job waiting for its block
    Abort states              abort_states,       NB, WB  Idle abort dropped, aborts swept over the       Aborts inside the first descriptor read,
@@ -383,8 +386,9 @@ The tests ``speed_long``, ``wb_residency``, ``wb_t15``, ``wb_sweep`` and
 
 The top-level tests do not cover an interrupt event that meets its W1C clear
 in the same clock, because it cannot be placed from the ports at a known
-clock. The tests ``overrun_restart``, ``unaligned_start``, ``fe_overflow`` and
-``past_epoch`` are in ``dv/top/top_capture_tests.py``, and ``zero_power`` and
+clock. No test runs a wideband one-shot with K above D - 1. The tests
+``overrun_restart``, ``unaligned_start``, ``fe_overflow`` and ``past_epoch``
+are in ``dv/top/top_capture_tests.py``, and ``zero_power`` and
 ``abort_waiting`` in ``dv/mutants/top_mutant_tests.py``, which runs them with
 its own command.
 The tests ``abort_states``, ``wb_abort_states``, ``abort_early``,
@@ -826,8 +830,6 @@ leaves a choice. They are avoided by the stimulus where possible.
   not given. A narrowband block ends inside a snapshot word unless its epoch
   plus one is a multiple of 4, so the front-end model plays half a block more
   after every one-shot capture, as a real front end would.
-* CAP_BLOCKS has seven bits, so a one-shot capture takes at most 127 blocks,
-  not D - 1 = 255, in the narrowband build.
 * Inputs that follow the front-end format cannot make a transform clip when
   every pass is scaled by its growth bound. If no data transform clips in
   ``clip_reuse``, the test fails, because the reuse of a clipped spectrum is

@@ -63,6 +63,7 @@
 #define AQ_CAP_MODE_CONTINUOUS   1u
 #define AQ_CAP_MODE_ONE_SHOT     2u
 #define AQ_CAP_START             (1u << 4)
+#define AQ_CAP_BLOCKS_MASK       0xFFu
 
 /* -----------------------------------------------------------------------------
  * Descriptor, 32 bytes

@@ -92,6 +92,7 @@ CAP_STOP = 0
 CAP_CONTINUOUS = 1
 CAP_ONE_SHOT = 2
 CAP_START = 0x10
+CAP_BLOCKS_MASK = 0xFF
 
 OKAY = 0
 SLVERR = 2
@@ -304,7 +305,7 @@ class Host:
 
     def one_shot(self, values):
         blocks = len(values) // self.build.points
-        if not 1 <= blocks <= min(127, self.build.ring_blocks - 1):
+        if not 1 <= blocks <= self.build.ring_blocks - 1:
             raise ValueError("one-shot capture of %d blocks" % blocks)
         if self.epoch_next % self.build.align:
             raise ValueError("capture start at an unaligned epoch")
@@ -1013,9 +1014,10 @@ def check_checker(ctx, outcome):
     path.unlink()
 
 
-def test_registers(ctx):
-    outcome = Outcome("registers")
-    case = new_case(ctx, "registers")
+def test_registers(ctx, wideband=False):
+    name = "wb_registers" if wideband else "registers"
+    outcome = Outcome(name)
+    case = new_case(ctx, name, wideband)
     host = case.host
     build = case.build
     host.read(ID, ID_VALUE)
@@ -1040,7 +1042,7 @@ def test_registers(ctx):
     host.write(IRQ_ENABLE, 0xA5)
     host.read(IRQ_ENABLE, 0xA5, 0xFF)
     host.write(CAP_BLOCKS, 5)
-    host.read(CAP_BLOCKS, 5, 0x7F)
+    host.read(CAP_BLOCKS, 5, CAP_BLOCKS_MASK)
     host.write(ID, 0)
     host.read(ID, ID_VALUE)
     host.write(STATUS, 0xF)
@@ -1086,10 +1088,24 @@ def test_registers(ctx):
     host.cmd("IRQ", 0)
     host.write(IRQ_STATUS, 0xFF)
 
-    # Capture control fields
+    # Capture control fields. K has eight bits in both builds, and the
+    # narrowband one-shot reaches D - 1 = 255.
     host.write(CAP_CTRL, CAP_ONE_SHOT)
     host.read(CAP_CTRL, CAP_ONE_SHOT, 0x13)
     host.read(STATUS, 0, CAPTURE_RUNNING)
+    for blocks in (128, 200, build.ring_blocks - 1, CAP_BLOCKS_MASK):
+        host.write(CAP_BLOCKS, 0xFFFFFF00 | blocks)
+        host.read(CAP_BLOCKS, blocks, CAP_BLOCKS_MASK)
+
+    # One-shot START with K = 0 stops at once with CAPTURE_DONE
+    host.write(CAP_BLOCKS, 0)
+    host.read(CAP_BLOCKS, 0, CAP_BLOCKS_MASK)
+    host.write(CAP_CTRL, CAP_START | CAP_ONE_SHOT)
+    host.wait(100)
+    host.read(STATUS, 0, CAPTURE_RUNNING | EPOCH_VALID)
+    host.read(IRQ_STATUS, IRQ_CAPTURE_DONE, 0xFF)
+    host.write(IRQ_STATUS, IRQ_CAPTURE_DONE)
+    host.read(IRQ_STATUS, 0, 0xFF)
 
     # Read and write in the same clock
     for value in (0x5A, 0xC3, 0x3C):
@@ -2081,7 +2097,7 @@ def test_capture_modes(ctx):
     # One-shot of three blocks
     values = scenario.stream(build, sats, 3, seed=161)
     host.write(CAP_BLOCKS, 3)
-    host.read(CAP_BLOCKS, 3, 0x7F)
+    host.read(CAP_BLOCKS, 3, CAP_BLOCKS_MASK)
     host.write(CAP_CTRL, CAP_START | CAP_ONE_SHOT)
     host.read(CAP_CTRL, CAP_ONE_SHOT, CAP_START | 0x3)
     host.read(STATUS, CAPTURE_RUNNING, CAPTURE_RUNNING | EPOCH_VALID)
@@ -2267,6 +2283,8 @@ TESTS = [
     ("speed_long", lambda ctx: test_speed(ctx, SPEED_BLOCKS_LONG, "speed_long"), True,
      "search cycles per block at T = 64"),
     ("sweep", test_sweep, False, "detection agreement at 40 dB-Hz"),
+    ("wb_registers", lambda ctx: test_registers(ctx, True), False,
+     "wideband register map, CAP_BLOCKS width"),
     ("wb_limits", lambda ctx: test_bad_descriptor(ctx, True), False, "wideband T=16 and others"),
     ("wb_basic", lambda ctx: test_basic(ctx, True), False, "wideband job, three satellites"),
     ("wb_zero_constant", lambda ctx: test_constant(ctx, True), False, "wideband zero input"),

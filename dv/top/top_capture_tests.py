@@ -3,6 +3,9 @@
 # top_capture_tests.py  Top-level capture and snapshot window tests
 # =============================================================================
 
+# One-shot length above the seven bits of T, narrowband only (D - 1 = 255)
+LONG_ONE_SHOT_BLOCKS = 200
+
 # Front-end clock for the overflow test, 25 ps half period (about 33 times the
 # clk rate, above the narrowband overflow rate of about 16 times)
 FE_OVERFLOW_HALF_PS = 25
@@ -94,7 +97,7 @@ def test_overrun_restart(base, ctx):
 
 
 # -----------------------------------------------------------------------------
-# Past epoch with an empty window
+# Past epoch with an empty window, then a long one-shot
 # -----------------------------------------------------------------------------
 def test_past_epoch(base, ctx):
     scenario = base.scenario
@@ -119,7 +122,18 @@ def test_past_epoch(base, ctx):
     host.wait_records(20000)
     host.write(base.CAP_CTRL, base.CAP_STOP)
 
-    case.run(outcome, expect_transforms=False)
+    # One-shot of 200 blocks from epoch 4, and a job on its last block
+    host.write(base.IRQ_STATUS, base.IRQ_CAPTURE_DONE)
+    first = host.one_shot(scenario.stream(build, sats, LONG_ONE_SHOT_BLOCKS, seed=232))
+    last = first + LONG_ONE_SHOT_BLOCKS - 1
+    host.read(base.CAP_BLOCKS, LONG_ONE_SHOT_BLOCKS, base.CAP_BLOCKS_MASK)
+    host.read(base.IRQ_STATUS, base.IRQ_CAPTURE_DONE, base.IRQ_CAPTURE_DONE)
+    host.read(base.STATUS, base.EPOCH_VALID, base.CAPTURE_RUNNING | base.EPOCH_VALID)
+    host.read(base.OLDEST_EPOCH, first)
+    host.submit(host.descriptor(last, 1, code), label="last block of a 200-block one-shot")
+    host.wait_records(base.job_budget(build))
+
+    case.run(outcome)
     if case.log is not None:
         case.check_records(outcome)
     return outcome
@@ -276,5 +290,5 @@ def tests(base):
         ("fe_overflow", lambda ctx: test_fe_overflow(base, ctx), False,
          "sample FIFO overflow, window cleared, later job"),
         ("past_epoch", lambda ctx: test_past_epoch(base, ctx), False,
-         "job on a past epoch while the window is empty"),
+         "job on a past epoch while the window is empty, one-shot of 200 blocks"),
     ]

@@ -19,6 +19,12 @@ module aq_capture_chk
     input logic               overflow_event,
     input logic               gap_event,
     input logic               overrun_event,
+    input logic               gap,
+
+    // one-shot length
+    input logic                    start,
+    input logic                    control,
+    input logic [CAP_BLOCKS_W-1:0] one_shot_blocks,
 
     // pin
     input logic               pin_valid,
@@ -46,6 +52,7 @@ module aq_capture_chk
   localparam int SNAP_WORDS = snapshot_words_of(WIDEBAND);
   localparam int WORD_SHIFT = $clog2(samples_per_word_of(WIDEBAND));
   localparam int RING_SLOT_W = $clog2(RING_BLOCKS);
+  localparam int TAKEN_W = CAP_BLOCKS_W + 1;
 
   // Clocks from a pin change until every snapshot write honours it
   localparam int PIN_SETTLE = 3;
@@ -92,6 +99,50 @@ module aq_capture_chk
   ) && $stable(
       oldest_epoch
   ));
+
+  // ---------------------------------------------------------------------------
+  // One-shot length
+  // ---------------------------------------------------------------------------
+  // Blocks taken into the window since it was last cleared. The count holds at
+  // its largest value, so that a long continuous run cannot wrap it.
+  logic [CAP_BLOCKS_W-1:0] shot_target;
+  logic                    valid_seen;
+  logic [     EPOCH_W-1:0] newest_seen;
+  logic                    block_taken;
+  logic [     TAKEN_W-1:0] taken;
+  logic [     TAKEN_W-1:0] taken_base;
+  logic [     TAKEN_W-1:0] taken_now;
+
+  assign block_taken = epoch_valid && (!valid_seen || newest_epoch != newest_seen);
+  assign taken_base  = gap ? '0 : taken;
+  assign taken_now   = (block_taken && taken_base != '1) ? taken_base + 1'b1 : taken_base;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      shot_target <= '0;
+      valid_seen  <= 1'b0;
+      newest_seen <= '0;
+      taken       <= '0;
+    end else begin
+      if (start) begin
+        shot_target <= one_shot_blocks;
+      end
+      valid_seen  <= epoch_valid;
+      newest_seen <= newest_epoch;
+      taken       <= taken_now;
+    end
+  end
+
+  one_shot_within_k :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    running && one_shot |-> taken_now < TAKEN_W'(shot_target));
+
+  one_shot_ends_at_k :
+  assert property (@(posedge clk) disable iff (!rst_n) $fell(
+      running
+  ) && one_shot && !$past(
+      control
+  ) |-> taken_now == TAKEN_W'(shot_target));
 
   // ---------------------------------------------------------------------------
   // Pin
@@ -277,28 +328,32 @@ endmodule
 bind aq_capture aq_capture_chk #(
     .WIDEBAND(WIDEBAND)
 ) u_aq_capture_chk (
-    .clk           (clk),
-    .rst_n         (rst_n),
-    .running       (running),
-    .epoch_valid   (epoch_valid),
-    .newest_epoch  (newest_epoch),
-    .oldest_epoch  (oldest_epoch),
-    .done_event    (done_event),
-    .overflow_event(overflow_event),
-    .gap_event     (gap_event),
-    .overrun_event (overrun_event),
-    .pin_valid     (epoch.pin_valid),
-    .pin_epoch     (epoch.pin_epoch),
-    .snap_req      (snap.req),
-    .snap_addr     (snap.addr),
-    .snap_gnt      (snap.gnt),
-    .snap_rvalid   (snap.rvalid),
-    .write_valid   (write_valid),
-    .write_addr    (write_addr),
-    .ram_en        (ram_en),
-    .ram_we        (ram_we),
-    .ram_addr      (ram_addr),
-    .one_shot      (u_writer.one_shot),
-    .writing       (u_writer.writing_now),
-    .pause         (u_writer.pause_now)
+    .clk            (clk),
+    .rst_n          (rst_n),
+    .running        (running),
+    .epoch_valid    (epoch_valid),
+    .newest_epoch   (newest_epoch),
+    .oldest_epoch   (oldest_epoch),
+    .done_event     (done_event),
+    .overflow_event (overflow_event),
+    .gap_event      (gap_event),
+    .overrun_event  (overrun_event),
+    .gap            (gap),
+    .start          (u_writer.start_now),
+    .control        (u_writer.control_now),
+    .one_shot_blocks(ctl.one_shot_blocks),
+    .pin_valid      (epoch.pin_valid),
+    .pin_epoch      (epoch.pin_epoch),
+    .snap_req       (snap.req),
+    .snap_addr      (snap.addr),
+    .snap_gnt       (snap.gnt),
+    .snap_rvalid    (snap.rvalid),
+    .write_valid    (write_valid),
+    .write_addr     (write_addr),
+    .ram_en         (ram_en),
+    .ram_we         (ram_we),
+    .ram_addr       (ram_addr),
+    .one_shot       (u_writer.one_shot),
+    .writing        (u_writer.writing_now),
+    .pause          (u_writer.pause_now)
 );

@@ -11,11 +11,11 @@ module aq_capture_writer
     input logic rst_n,
 
     // capture control
-    input  capture_mode_e                mode,
-    input  logic          [BLOCKS_W-1:0] one_shot_blocks,
-    input  logic                         start,
-    input  logic                         stop,
-    output logic                         running,
+    input  capture_mode_e                    mode,
+    input  logic          [CAP_BLOCKS_W-1:0] one_shot_blocks,
+    input  logic                             start,
+    input  logic                             stop,
+    output logic                             running,
 
     // stream control towards the front end
     output logic [1:0] stream_generation,
@@ -100,6 +100,10 @@ module aq_capture_writer
     $error("aq_capture_writer: aligned groups longer than four blocks");
   end
 
+  if (RING_BLOCKS - 1 >= 2 ** CAP_BLOCKS_W) begin : gen_one_shot_check
+    $error("aq_capture_writer: one-shot length too narrow for D - 1 blocks");
+  end
+
   function automatic logic [WORDS_LEFT_W-1:0] quarter_words(input logic [1:0] part);
     case (part)
       2'd0: return WORDS_LEFT_W'(block_words(0));
@@ -131,8 +135,8 @@ module aq_capture_writer
   // State
   // ---------------------------------------------------------------------------
   logic                    one_shot;
-  logic [    BLOCKS_W-1:0] blocks_target;
-  logic [    BLOCKS_W-1:0] blocks_done;
+  logic [CAP_BLOCKS_W-1:0] blocks_target;
+  logic [CAP_BLOCKS_W-1:0] blocks_done;
 
   logic                    held_valid;
   logic [  AXI_DATA_W-1:0] held_data;

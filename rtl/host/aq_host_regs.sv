@@ -91,23 +91,23 @@ module aq_host_regs
   // ---------------------------------------------------------------------------
   // State
   // ---------------------------------------------------------------------------
-  logic                            active;
-  logic          [   IRQ_BITS-1:0] irq_status;
-  logic          [   IRQ_BITS-1:0] irq_enable;
-  capture_mode_e                   cap_mode;
-  logic          [   BLOCKS_W-1:0] cap_blocks;
-  logic          [      SEQ_W-1:0] abort_seq_reg;
+  logic                             active;
+  logic          [    IRQ_BITS-1:0] irq_status;
+  logic          [    IRQ_BITS-1:0] irq_enable;
+  capture_mode_e                    cap_mode;
+  logic          [CAP_BLOCKS_W-1:0] cap_blocks;
+  logic          [       SEQ_W-1:0] abort_seq_reg;
 
-  logic                            write_fire;
-  logic                            read_fire;
-  logic          [AXIL_ADDR_W-1:0] write_addr;
-  logic          [AXIL_ADDR_W-1:0] read_addr;
-  logic                            ring_config_open;
-  logic                            write_known;
-  logic                            read_known;
-  logic          [AXIL_DATA_W-1:0] read_value;
-  logic          [AXIL_DATA_W-1:0] build_value;
-  logic          [   IRQ_BITS-1:0] irq_clear;
+  logic                             write_fire;
+  logic                             read_fire;
+  logic          [ AXIL_ADDR_W-1:0] write_addr;
+  logic          [ AXIL_ADDR_W-1:0] read_addr;
+  logic                             ring_config_open;
+  logic                             write_known;
+  logic                             read_known;
+  logic          [ AXIL_DATA_W-1:0] read_value;
+  logic          [ AXIL_DATA_W-1:0] build_value;
+  logic          [    IRQ_BITS-1:0] irq_clear;
 
   // Ports open one cycle after reset so that nothing is taken during it
   always_ff @(posedge clk) begin
@@ -205,7 +205,7 @@ module aq_host_regs
             cap.start <= s_axil_wdata[4] && (s_axil_wdata[1:0] != CAP_STOP);
             cap.stop  <= (s_axil_wdata[1:0] == CAP_STOP);
           end
-          REG_CAP_BLOCKS: cap_blocks <= s_axil_wdata[BLOCKS_W-1:0];
+          REG_CAP_BLOCKS: cap_blocks <= s_axil_wdata[CAP_BLOCKS_W-1:0];
           REG_ABORT: abort_request <= 1'b1;
           default: ;
         endcase

@@ -6,20 +6,20 @@ interface aq_capture_ctl_if;
   import aq_pkg::*;
 
   // control
-  capture_mode_e                mode;
-  logic          [BLOCKS_W-1:0] one_shot_blocks;
-  logic                         start;
-  logic                         stop;
+  capture_mode_e                    mode;
+  logic          [CAP_BLOCKS_W-1:0] one_shot_blocks;
+  logic                             start;
+  logic                             stop;
 
   // status
-  logic                         running;
-  logic                         epoch_valid;
-  logic          [ EPOCH_W-1:0] newest_epoch;
-  logic          [ EPOCH_W-1:0] oldest_epoch;
-  logic                         done_event;
-  logic                         overflow_event;
-  logic                         gap_event;
-  logic                         overrun_event;
+  logic                             running;
+  logic                             epoch_valid;
+  logic          [     EPOCH_W-1:0] newest_epoch;
+  logic          [     EPOCH_W-1:0] oldest_epoch;
+  logic                             done_event;
+  logic                             overflow_event;
+  logic                             gap_event;
+  logic                             overrun_event;
 
   modport host(
       output mode,

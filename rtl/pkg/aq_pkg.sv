@@ -20,6 +20,7 @@ package aq_pkg;
   localparam int POWER_W = 32;  // record mantissas
   localparam int POS_W = 16;  // sample or frequency position
   localparam int BLOCKS_W = 7;  // integration length T
+  localparam int CAP_BLOCKS_W = 8;  // one-shot capture length K
   localparam int SLOT_W = 4;  // spectrum slot number
   localparam int ACC_SLOT_W = 3;  // accumulator cell number
   localparam int BIN_SHIFT_W = 5;  // signed Doppler bin shift
