@@ -425,8 +425,12 @@ def design_sources(standin=None):
 # coverage report share their runs. Coverage halves the simulation speed, so
 # the sweeps and the long speed runs, which repeat paths that other tests
 # cover, use a model without it (--no-coverage). gcc -O2 takes over 20 minutes
-# on the instrumented classes file and -O1 under a minute.
-COVERAGE_FLAGS = ["--coverage-line", "--coverage-user"]
+# on the instrumented classes file and -O1 under a minute. The report counts
+# line and branch points of the design files only, so the coverage scope file
+# turns line coverage off in the testbench and the bound checkers, whose
+# counters would only slow the simulation. Their cover properties stay.
+COVERAGE_SCOPE = "dv/top/aq_tb_coverage.vlt"
+COVERAGE_FLAGS = ["--coverage-line", "--coverage-user", COVERAGE_SCOPE]
 COMPILER_FLAGS = "OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O2"
 
 
@@ -504,7 +508,7 @@ class Builder:
         elif (REPO / "rtl" / "lint" / "aq_lint.vlt").exists():
             command.insert(1, "rtl/lint/aq_lint.vlt")
         digest = hashlib.sha256(" ".join(command + sources).encode())
-        for source in sources:
+        for source in [c for c in command if c.endswith(".vlt")] + sources:
             digest.update((REPO / source).read_bytes())
         stamp = folder / "stamp"
         exe = folder / "obj" / "tb_top"
