@@ -173,9 +173,14 @@ module aq_detect_chk
   assert property (@(posedge clk) disable iff (!rst_n)
     beats_open && lane_valid |-> int'(lane_index) < BEATS);
 
+  // The property reads one bit of the vector. The wire is kept public, so the
+  // simulator samples that bit alone and not the whole vector in every time step.
+  logic index_seen_at_lane  /* verilator public_flat_rd */;
+  assign index_seen_at_lane = index_seen[lane_index];
+
   beat_index_once :
   assert property (@(posedge clk) disable iff (!rst_n)
-    beats_open && lane_valid && !context_valid |-> !index_seen[lane_index]);
+    beats_open && lane_valid && !context_valid |-> !index_seen_at_lane);
 
   beats_before_next_context :
   assert property (@(posedge clk) disable iff (!rst_n) context_valid |-> !beats_open);

@@ -377,6 +377,11 @@ module aq_sequencer_chk
   assign read_in_range = (read_block < BLOCK_LIMIT) && (doppler_cell < CELL_W'(CELLS));
   assign read_bin   = doppler_cell >> 1;
 
+  // The property reads one bit of the array. The wire is kept public, so the
+  // simulator samples that bit alone and not the whole array in every time step.
+  logic visited_at_read  /* verilator public_flat_rd */;
+  assign visited_at_read = visited[doppler_cell][read_block[$clog2(MAX_BLOCKS)-1:0]];
+
   always_ff @(posedge clk) begin
     if (!rst_n || job_fire) begin
       visited <= '0;
@@ -405,10 +410,7 @@ module aq_sequencer_chk
     store_read_start |-> doppler_cell < CELL_W'(CELLS));
 
   cell_block_once :
-  assert property (@(posedge clk) disable iff (!rst_n)
-    store_read_start |-> !visited[doppler_cell][read_block[$clog2(
-      MAX_BLOCKS
-  )-1:0]]);
+  assert property (@(posedge clk) disable iff (!rst_n) store_read_start |-> !visited_at_read);
 
   bin_shift_of_cell :
   assert property (@(posedge clk) disable iff (!rst_n)

@@ -137,6 +137,11 @@ module aq_spectrum_store_chk
   assert property (@(posedge clk) disable iff (!rst_n)
     rd_valid |-> read_open && int'(rd_index) == int'(read_beats));
 
+  // The property reads one bit of the vector. The wire is kept public, so the
+  // simulator samples that bit alone and not the whole vector in every time step.
+  logic write_seen_at_index  /* verilator public_flat_rd */;
+  assign write_seen_at_index = write_seen[wr_index];
+
   read_without_bubbles :
   assert property (@(posedge clk) disable iff (!rst_n)
     rd_valid && rd_index != INDEX_W'(BEATS - 1) |=> rd_valid);
@@ -146,7 +151,7 @@ module aq_spectrum_store_chk
 
   write_index_once :
   assert property (@(posedge clk) disable iff (!rst_n)
-    write_armed && wr_valid && !arm |-> int'(wr_index) < BEATS && !write_seen[wr_index]);
+    write_armed && wr_valid && !arm |-> int'(wr_index) < BEATS && !write_seen_at_index);
 
   write_beats_before_done :
   assert property (@(posedge clk) disable iff (!rst_n)

@@ -219,6 +219,11 @@ module aq_transform_chk
   logic signed [EXP_W-1:0] expected_exp;
   logic                    shift_pending;
 
+  // The property reads one bit of the vector. The wire is kept public, so the
+  // simulator samples that bit alone and not the whole vector in every time step.
+  logic                    seen_at_out  /* verilator public_flat_rd */;
+  assign seen_at_out = seen[out_index];
+
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       seen          <= '0;
@@ -243,7 +248,7 @@ module aq_transform_chk
   assert property (out_valid |-> int'(out_index) < DEPTH);
 
   output_index_once :
-  assert property (out_valid |-> !seen[out_index]);
+  assert property (out_valid |-> !seen_at_out);
 
   output_exponent :
   assert property (out_valid |-> out_exp == expected_exp);
