@@ -180,13 +180,16 @@ synth:
 # -----------------------------------------------------------------------------
 # Gate level
 # -----------------------------------------------------------------------------
-# Both run on the narrowband netlist that make synth leaves, with the ASAP7
-# cell models of the flow and the macro models in syn/models. gate-reset
-# starts the netlist from X in Icarus Verilog and checks that every output and
-# the control registers of dv/gate/reset_registers.txt are known after reset.
-# gate-top runs top-level tests on the netlist in Verilator.
-GATE_NETLIST ?= $(abspath $(BUILD))/syn/aq_top_nb/results/asap7/aq_top/base/1_2_yosys.v
-GATE_TESTS   ?= registers basic
+# Both run on the narrowband netlist that make synth leaves, with the macro
+# models in syn/models. gate-reset starts the netlist from X in Icarus Verilog,
+# with the ASAP7 cell models of the flow, and checks that every output and the
+# control registers of dv/gate/reset_registers.txt are known after reset.
+# gate-top runs top-level tests in Verilator on the netlist, which Yosys first
+# rewrites from the cells' Liberty functions into one flat module.
+# GATE_BUILD_JOBS sets Verilator's threads and compiler processes.
+GATE_NETLIST    ?= $(abspath $(BUILD))/syn/aq_top_nb/results/asap7/aq_top/base/1_2_yosys.v
+GATE_TESTS      ?= registers basic
+GATE_BUILD_JOBS ?= 2
 
 .PHONY: gate-reset gate-top
 
@@ -195,7 +198,7 @@ gate-reset:
 
 gate-top:
 	$(PYTHON) dv/top/run_top_tests.py $(GATE_TESTS) --gate $(GATE_NETLIST) \
-	  --build-dir $(BUILD)/gate/top --jobs 1
+	  --build-dir $(BUILD)/gate/top --jobs 1 --build-jobs $(GATE_BUILD_JOBS)
 
 # =============================================================================
 # Layout

@@ -98,7 +98,8 @@ def main():
     started = time.time()
     image = args.build_dir / "tb_gate_reset.vvp"
     compile_command = ["iverilog", "-g2012", "-o", str(image), "-s", "tb_gate_reset",
-                       "-I", str(args.build_dir), str(REPO / TESTBENCH), str(args.netlist)] \
+                       "-I", str(args.build_dir), "-I", str(REPO / "dv" / "top"),
+                       str(REPO / TESTBENCH), str(args.netlist)] \
         + [str(m) for m in models] + [str(REPO / m) for m in RAM_MODELS]
     result = subprocess.run(compile_command, capture_output=True, text=True)
     (args.build_dir / "compile.log").write_text(result.stdout + result.stderr)

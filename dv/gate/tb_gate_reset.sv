@@ -15,17 +15,10 @@ module tb_gate_reset;
   // ---------------------------------------------------------------------------
   // Clocks and resets
   // ---------------------------------------------------------------------------
-  reg clk = 1'b0;
-  reg fe_clk = 1'b0;
+`include "aq_tb_clocks.svh"
+
   reg rst_n = 1'b0;
   reg fe_rst_n = 1'b0;
-
-  always #(CLK_HALF_PS) clk = ~clk;
-
-  initial begin
-    #(377);
-    forever #(FE_HALF_PS) fe_clk = ~fe_clk;
-  end
 
   // ---------------------------------------------------------------------------
   // Design under test, every input held at a known idle value

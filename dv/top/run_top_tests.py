@@ -384,10 +384,33 @@ TB_FILES = ["dv/top/aq_tb_pkg.sv", "dv/top/aq_tb_axi_mem.sv", "dv/top/aq_tb_fron
 # Gate-level runs leave out the transform monitor, which binds into RTL
 # hierarchy that a netlist no longer has, and the bound checkers
 GATE_TB_FILES = [f for f in TB_FILES if not f.endswith("aq_tb_xf_monitor.sv")]
-GATE_CELL_FILES = ["asap7sc7p5t_SIMPLE_RVT_TT_201020.v", "asap7sc7p5t_AO_RVT_TT_201020.v",
-                   "asap7sc7p5t_OA_RVT_TT_201020.v", "asap7sc7p5t_INVBUF_RVT_TT_201020.v",
-                   "asap7sc7p5t_SEQ_RVT_TT_220101.v", "empty.v"]
 GATE_RAM_MODELS = ["syn/models/fakeram7_2048x39.sv", "syn/models/fakeregfile_128x64.sv"]
+TB_INCLUDES = ["dv/top/aq_tb_clocks.svh"]
+
+# Liberty views that synthesis maps to, at the slow corner
+GATE_LIB_FILES = ["asap7sc7p5t_AO_RVT_SS_nldm_211120.lib.gz",
+                  "asap7sc7p5t_INVBUF_RVT_SS_nldm_220122.lib.gz",
+                  "asap7sc7p5t_OA_RVT_SS_nldm_211120.lib.gz",
+                  "asap7sc7p5t_SIMPLE_RVT_SS_nldm_211120.lib.gz",
+                  "asap7sc7p5t_SEQ_RVT_SS_nldm_220123.lib"]
+
+# Verilator does not finish a build of the netlist with the flow's Verilog
+# cell models, hundreds of thousands of instances of small modules. Yosys
+# therefore replaces every cell by the function of its Liberty view and
+# flattens the netlist into one module of gates and flip-flops. opt_clean
+# then drops only what drives nothing, such as the unused inverted state of
+# each flip-flop, and the names of the cell pins, which would double
+# Verilator's memory. The macros stay instances of the models in syn/models.
+GATE_FLATTEN = """
+{liberty}
+read_verilog -sv -lib {models}
+read_verilog {netlist}
+hierarchy -check -top aq_top
+flatten -noscopeinfo
+select -assert-none t:*_ASAP7_75t_R
+opt_clean -purge
+write_verilog -noattr {output}
+"""
 
 
 def file_list(path, seen=None):
@@ -446,26 +469,48 @@ def coverage_file(case_folder, name):
 class Builder:
     """One model per build, shared by every test and process through a file lock."""
 
-    def __init__(self, root, standin=None, coverage=True, gate=None):
+    def __init__(self, root, standin=None, coverage=True, gate=None, build_jobs=2):
         self.root = root
+        self.build_jobs = build_jobs
         self.standin = standin
         self.coverage = coverage and gate is None
         self.gate = gate
         self.built = {}
         self.lock = threading.Lock()
 
-    # Netlist, ASAP7 cell models from the flow's platform folder and macro models
-    def gate_sources(self):
-        cells = Path(os.environ.get("FLOW_HOME", "")) / "platforms" / "asap7" / "verilog" \
-            / "stdcell"
-        models = [str(cells / name) for name in GATE_CELL_FILES]
-        missing = [m for m in models if not Path(m).exists()]
-        if not os.environ.get("FLOW_HOME") or missing:
-            raise BuildError("ASAP7 cell models not found (FLOW_HOME %r)" %
+    # Flat netlist of cell functions from the flow's Liberty files, and macro models
+    def gate_sources(self, folder):
+        libraries = Path(os.environ.get("FLOW_HOME", "")) / "platforms" / "asap7" / "lib" \
+            / "NLDM"
+        liberty = [libraries / name for name in GATE_LIB_FILES]
+        if not os.environ.get("FLOW_HOME") or not all(lib.exists() for lib in liberty):
+            raise BuildError("ASAP7 Liberty files not found (FLOW_HOME %r)" %
                              os.environ.get("FLOW_HOME"))
         if not self.gate.exists():
             raise BuildError("netlist %s not found, run make synth first" % self.gate)
-        return ["rtl/pkg/aq_pkg.sv", str(self.gate)] + models + GATE_RAM_MODELS
+
+        flat = folder / "aq_top_flat.v"
+        script = GATE_FLATTEN.format(
+            liberty="\n".join("read_liberty -ignore_miss_func %s" % lib for lib in liberty),
+            models=" ".join(str(REPO / m) for m in GATE_RAM_MODELS),
+            netlist=self.gate, output=flat)
+        digest = hashlib.sha256(script.encode())
+        digest.update(self.gate.read_bytes())
+        stamp = folder / "flat.stamp"
+        if not (stamp.exists() and flat.exists() and stamp.read_text() == digest.hexdigest()):
+            stamp.unlink(missing_ok=True)
+            (folder / "flatten.ys").write_text(script)
+            print("FLATTEN %s" % self.gate, flush=True)
+            started = time.time()
+            result = subprocess.run(["yosys", "-q", "-l", str(folder / "flatten.log"),
+                                     str(folder / "flatten.ys")], capture_output=True, text=True)
+            if result.returncode != 0 or not flat.exists():
+                errors = [line for line in (result.stdout + result.stderr).splitlines()
+                          if "ERROR" in line][:8]
+                raise BuildError("yosys failed to flatten the netlist:\n  " + "\n  ".join(errors))
+            stamp.write_text(digest.hexdigest())
+            print("FLATTEN done in %.0f s" % (time.time() - started), flush=True)
+        return ["rtl/pkg/aq_pkg.sv", str(flat)] + GATE_RAM_MODELS
 
     def executable(self, build):
         with self.lock:
@@ -481,7 +526,7 @@ class Builder:
 
     def _executable(self, build, folder):
         if self.gate:
-            sources = self.gate_sources() + GATE_TB_FILES
+            sources = self.gate_sources(folder) + GATE_TB_FILES
             tb_count = len(GATE_TB_FILES)
         else:
             sources = design_sources(self.standin) + TB_FILES
@@ -493,18 +538,19 @@ class Builder:
             COVERAGE_FLAGS if self.coverage else []) + [
                    "--x-assign", "unique", "--x-initial", "unique",
                    "--timescale", "1ps/1ps", "-Wno-fatal", "-Wno-lint", "-Wno-style",
-                   "-j", "2", "--build-jobs", "2",
+                   "-j", str(self.build_jobs), "--build-jobs", str(self.build_jobs),
                    "--top-module", "tb_top", "-GWIDEBAND=%d" % int(build.wideband),
+                   "+incdir+dv/top",
                    "-MAKEFLAGS", COMPILER_FLAGS,
                    "--Mdir", str(folder / "obj"), "-o", "tb_top"]
         if self.gate:
             if build.wideband:
                 raise BuildError("the gate-level netlist is of the narrowband build")
-            command += ["+define+AQ_GATE", "-Wno-SPECIFYIGN"]
+            command += ["+define+AQ_GATE"]
         elif (REPO / "rtl" / "lint" / "aq_lint.vlt").exists():
             command.insert(1, "rtl/lint/aq_lint.vlt")
         digest = hashlib.sha256(" ".join(command + sources).encode())
-        for source in sources:
+        for source in sources + TB_INCLUDES:
             digest.update((REPO / source).read_bytes())
         stamp = folder / "stamp"
         exe = folder / "obj" / "tb_top"
@@ -2299,7 +2345,7 @@ class Context:
         self.case_root.mkdir(parents=True, exist_ok=True)
         self.gate = getattr(args, "gate", None)
         self.builder = Builder(getattr(args, "model_dir", None) or model_root(), args.standin,
-                               not args.no_coverage, self.gate)
+                               not args.no_coverage, self.gate, args.build_jobs)
         self.seed = args.seed
         self.keep = args.keep
         self.count = args.count
@@ -2330,6 +2376,8 @@ def main():
                         help="detection sweep trials, in place of each sweep's own")
     parser.add_argument("--batches", type=int, default=4, help="sweep simulations")
     parser.add_argument("--jobs", type=int, default=2, help="parallel simulations (at most 2)")
+    parser.add_argument("--build-jobs", type=int, default=2,
+                        help="Verilator threads and compiler processes of a model build")
     parser.add_argument("--speed-blocks", type=lambda s: [int(x) for x in s.split(",")],
                         default=list(SPEED_BLOCKS))
     parser.add_argument("--wall-limit", type=int, default=3600)
@@ -2361,7 +2409,8 @@ def main():
         return 0
 
     if args.build_only:
-        builder = Builder(args.model_dir or model_root(), args.standin, not args.no_coverage)
+        builder = Builder(args.model_dir or model_root(), args.standin, not args.no_coverage,
+                          build_jobs=args.build_jobs)
         try:
             for name in args.build_only:
                 print("model %s" % builder.executable(model.build_of(name == "wb")))

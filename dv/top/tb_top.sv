@@ -29,32 +29,14 @@ module tb_top
   // ---------------------------------------------------------------------------
   // Clocks and resets
   // ---------------------------------------------------------------------------
-  logic clk;
-  logic fe_clk;
+  localparam int CLK_HALF_PS = 833;
+  localparam int FE_HALF_PS = WIDEBAND ? 25000 : 100000;
+
+`include "aq_tb_clocks.svh"
+
   logic rst_n;
   logic fe_rst_n;
-  int unsigned clk_half_ps;
-  int unsigned fe_half_ps;
   longint unsigned max_cycles;
-
-  // Half periods come from plusargs
-  /* verilator lint_off ZERODLY */
-  initial begin
-    clk_half_ps = 833;
-    void'($value$plusargs("clk_half_ps=%d", clk_half_ps));
-    clk = 1'b0;
-    forever #(clk_half_ps) clk = ~clk;
-  end
-
-  // Front-end clock starts off the engine clock's phase, as it is asynchronous
-  initial begin
-    fe_half_ps = WIDEBAND ? 25000 : 100000;
-    void'($value$plusargs("fe_half_ps=%d", fe_half_ps));
-    fe_clk = 1'b0;
-    #(377);
-    forever #(fe_half_ps) fe_clk = ~fe_clk;
-  end
-  /* verilator lint_on ZERODLY */
 
   always @(posedge clk) cycle <= cycle + 1;
 
