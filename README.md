@@ -217,15 +217,16 @@ allowed and other jobs running on them.
 
 ## Gate-level simulation
 
-Two checks run on the narrowband netlist that `make synth` leaves, with the
-ASAP7 cell models of the flow and behavioral models of the two RAM macros in
-`syn/models`. Neither is part of `make ci`, and both need `FLOW_HOME` and a
-finished `make synth`.
+Two checks run on the narrowband netlist that `make synth` leaves, with
+behavioral models of the two RAM macros in `syn/models`. Neither is part of
+`make ci`, and both need `FLOW_HOME` and a finished `make synth`. The table
+below gives the last run of each and the netlist it ran on.
 
-| Check | Target | Simulator | Result | Run time |
-| --- | --- | --- | --- | --- |
-| Reset from X | `make gate-reset` | Icarus Verilog | pass, 2,337 checks, none unknown | 14 min (compile 8 min, run 5.5 min), 4.0 GB |
-| Top-level tests `registers` and `basic` | `make gate-top` | Verilator | not finished, the Verilator build was still running after 90 min | none |
+| Check | Target | Simulator and cells | Netlist | Result | Run time |
+| --- | --- | --- | --- | --- | --- |
+| Reset from X | `make gate-reset` | Icarus Verilog, the flow's ASAP7 Verilog cell models | earlier RTL | pass, 2,337 checks, none unknown | 14 min (compile 8 min, run 5.5 min), 4.0 GB |
+| Top-level test `registers` | `make gate-top GATE_TESTS=registers GATE_BUILD_JOBS=1` | Verilator, flat netlist of Liberty functions | earlier RTL | not finished, the model's compile had not ended (see Known issues) | none |
+| Top-level test `basic` | `make gate-top` | Verilator, flat netlist of Liberty functions | none | not run | none |
 
 The reset check starts every flip-flop and macro output at X, holds the inputs
 idle, and releases `rst_n` after 16 clocks and `fe_rst_n` after 4 front-end
@@ -246,6 +247,30 @@ hierarchy that the netlist no longer has. The records are still compared with
 the float64 model, and the memory traffic, register port and interrupt checks
 stay on. The transform SQNR, span and schedule checks do not run at gate
 level, and a test that waits on the transform monitor (`WAITXF`) fails there.
+
+Verilator does not get through the flow's Verilog cell models, which make the
+netlist hundreds of thousands of instances of small modules. A build with
+them was still in module inlining after 90 minutes. `make gate-top`
+therefore has Yosys rewrite the netlist first, in the model folder
+(`tb_nb_gate` under `build/models/top`):
+
+1. The Liberty files that synthesis maps to (the ASAP7 RVT files of the
+   slow corner in the flow's platform folder) are read with their cell
+   functions.
+2. Every cell of the netlist is replaced by its Liberty function, and the
+   netlist is flattened into one module of gates and flip-flops. A cell left
+   without a function fails the step.
+3. `opt_clean -purge` removes what drives nothing, which is the inverted
+   state that each flip-flop's Liberty view also declares, and the names of
+   the cell pins.
+4. The module is written as assignments and always blocks, with the macros
+   left as instances of the models in `syn/models`.
+
+No cell function is changed, and the Verilog cell models are not used. On
+the netlist of 357,148 cells the step gives 48,734 flip-flops, one for each
+DFFHQx4 cell of the netlist, and 864,379 assignments, in 172 s of processor
+time and 4.0 GB. `GATE_BUILD_JOBS` sets Verilator's threads and compiler
+processes (2 by default).
 
 ## Layout
 
@@ -417,12 +442,16 @@ Each line is a failing test, a missed target or a feature not yet built.
 - The store partition (`WIDEBAND=1 R5_DIGITS=2`) has 53,033 cells, above the
   partition size of about 50,000 cells given under Layout, and four slots
   instead of the narrowband build's 16.
-- `make gate-top` has not completed. Its Verilator build of the flat
-  narrowband netlist (357,148 cells) was still running after 90 minutes.
-  Lint-only Verilator runs of the same sources, with and without
-  `-fno-inline`, stayed in the module inlining step for more than two minutes
-  each. No top-level test has passed on a netlist yet, and the wideband
-  netlist has not been simulated.
+- `make gate-top` has not completed a test. With the flat netlist of
+  Liberty functions, Verilator wrote the narrowband model (192 C++ files,
+  175 MB) in 7.0 minutes of processor time and 4.96 GB, but the compile of
+  that C++ had not finished, so the simulation speed on the netlist is not
+  known. That run was on the netlist of an earlier RTL. `registers` and
+  `basic` have not passed on a netlist, `basic` has not been started, and
+  the wideband netlist has not been simulated.
+- `make gate-reset` last passed on the netlist of an earlier RTL, before
+  its testbench took its clocks from `dv/top/aq_tb_clocks.svh`. It has not
+  been run since that change or on a netlist of the present RTL.
 - At gate level the transform monitor is not bound, so the transform SQNR,
   span and schedule checks run on the RTL only.
 - The specification allows a stored spectrum to make its block available after
