@@ -54,7 +54,7 @@ BUILDS := nb wb common
 # -----------------------------------------------------------------------------
 # Targets
 # -----------------------------------------------------------------------------
-.PHONY: all lint elab test ci long clean $(addprefix lint-,$(BUILDS)) $(addprefix elab-,$(BUILDS))
+.PHONY: all lint elab test ci long nb-sweep-200 clean $(addprefix lint-,$(BUILDS)) $(addprefix elab-,$(BUILDS))
 
 all: ci
 
@@ -65,18 +65,25 @@ elab:
 	$(PYTHON) dv/run_tests.py -j $(JOBS) --only 'elab_*'
 
 # Long runs outside make ci, which would take it past its time on two cores
-LONG_ENTRIES := top_speed_long top_wb_t15 top_build_wb_plain
+LONG_ENTRIES  := top_speed_long top_wb_t15 top_build_wb_plain
+SWEEP_ENTRIES := top_sweep top_sweep.1 top_sweep.2 top_sweep.3 top_sweep.4
+OUTSIDE_CI    := $(LONG_ENTRIES) $(SWEEP_ENTRIES) top_build_nb_plain
 
 test:
 	$(PYTHON) dv/run_tests.py -j $(JOBS) --exclude 'lint_*' --exclude 'elab_*' \
-	  $(addprefix --exclude ,$(LONG_ENTRIES))
+	  $(addprefix --exclude ,$(OUTSIDE_CI))
 
 ci:
-	$(PYTHON) dv/run_tests.py -j $(JOBS) $(addprefix --exclude ,$(LONG_ENTRIES))
+	$(PYTHON) dv/run_tests.py -j $(JOBS) $(addprefix --exclude ,$(OUTSIDE_CI))
 
 long:
 	$(PYTHON) dv/run_tests.py -j $(JOBS) --only top_build_nb_plain \
 	  $(addprefix --only ,$(LONG_ENTRIES))
+
+# Narrowband detection sweep of 200 trials, in four parts and a combining check
+nb-sweep-200:
+	$(PYTHON) dv/run_tests.py -j $(JOBS) --only top_build_nb_plain \
+	  $(addprefix --only ,$(SWEEP_ENTRIES))
 
 # Entry TOP:A=1,B=2 becomes the arguments TOP A=1 B=2
 entry_args = $(subst $(comma), ,$(subst :, ,$(1)))

@@ -41,9 +41,10 @@ Table 1 lists the runs that feed the figures.
    ``tb_detect``     Every ``detect_`` entry                   nb_200, wb_800, nb_5000, wb_20000
    ================  ========================================  ==================================
 
-The sweep parts (``top_sweep.1`` to ``top_sweep.4``), ``top_speed_long`` and
-``top_wb_t15`` run on the models without coverage, so they are not in the
-figures, and neither are ``make wb-sweep-200`` and the ``model`` test, which
+The sweep parts (``top_sweep.1`` to ``top_sweep.4``, in ``make nb-sweep-200``),
+``top_speed_long`` and ``top_wb_t15`` run on the models without coverage, so
+they are not in the figures, and neither are ``make wb-sweep-200`` and the
+``model`` test, which
 simulates nothing. The paths they take are also taken by other tests.
 
 Coverage builds are compiled with ``-O1`` instead of ``-O2``, because gcc

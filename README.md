@@ -84,11 +84,11 @@ named below (unit and top-level testbenches, the proofs and coverage), and
 it ends with the line
 `N passed, N failed`. `.ci/run` checks and installs the tools and then calls
 `make ci`. `make lint`, `make elab`, `make test`, `make coverage` and
-`make formal` run the parts. Three targets run outside `make ci`, because
+`make formal` run the parts. Four targets run outside `make ci`, because
 `make ci` would otherwise take far longer than its time on two cores:
 `make long` (the narrowband T = 64 speed run `top_speed_long` and the wideband
-T = 15 run `top_wb_t15`), `make wb-sweep-200` (the wideband detection sweep)
-and `make mutants`.
+T = 15 run `top_wb_t15`), `make nb-sweep-200` and `make wb-sweep-200` (the
+narrowband and wideband detection sweeps) and `make mutants`.
 
 `dv/run_tests.py` runs as many entries at once as there are usable cores
 (`nproc`, or `JOBS=N`), in list order, so the longest entries are listed
@@ -97,15 +97,16 @@ whole run. Every simulation runs once, with assertions on. The top-level
 tests share one model per build, which the entries `top_build_nb` and
 `top_build_wb` compile with coverage into `build/models/top` before the tests
 that wait for them. Coverage halves the simulation speed, so the sweeps and
-the long runs (`top_sweep.*`, `make wb-sweep-200`, `make long`), whose paths
-the other tests also take, run on models without coverage
-(`top_build_nb_plain`, `top_build_wb_plain`). `make test` leaves the
+the long runs (`make nb-sweep-200`, `make wb-sweep-200`, `make long`), whose
+paths the other tests also take, run on models without coverage
+(`top_build_nb_plain`, `top_build_wb_plain`), compiled at -O2. `make test` leaves the
 coverage data of every other simulating entry in `build/coverage/data`, and
 `make coverage` reports from that data and fails when it is missing. Two
 entries at the end of the list run its parts: `coverage` checks the line and
 branch figures, and `cover_points` lists the test plan's cover points with
-their hits in each build. The sweeps run as four parts each (`top_sweep.1`
-to `top_sweep.4`) and a combining entry that checks all their trials. A
+their hits in each build. The narrowband sweep runs as four parts
+(`top_sweep.1` to `top_sweep.4`) and a combining entry that checks all their
+trials. A
 listed known failure (`dv/known_failures.txt`) is reported as XFAIL on the
 closing lines and does not fail the run.
 
@@ -160,8 +161,8 @@ measured it.
 | Search cycles per code per block, narrowband, T = 1 / 8 / 9 / 16 / 17 | 245,219 / 240,311 / 241,799 / 240,712 / 243,645 | at most 280,000 | `top_speed` |
 | Search cycles per code per block, narrowband, T = 64 | 265,102 | at most 280,000 | `top_speed_long` |
 | Data and correlation transforms per job, narrowband T = 1, 8, 9, 16, 17, 64 and wideband T = 1, 4, 5, 15 | equal to the schedule in every job | schedule of `doc/sequencer.rst` | `top_speed`, `top_speed_long`, `top_wb_basic`, `top_wb_schedule`, `top_wb_t15` |
-| Peak-cell agreement with the float64 model, 200 scenarios at 40 dB-Hz, narrowband | 99.50 % | at least 99 % | `top_sweep` |
-| Worst peak-to-floor ratio error in the same sweep | 0.0080 dB | at most 0.1 dB | `top_sweep` |
+| Peak-cell agreement with the float64 model, 200 scenarios at 40 dB-Hz, narrowband | 99.50 % | at least 99 % | `top_sweep` in `make nb-sweep-200` |
+| Worst peak-to-floor ratio error in the same sweep | 0.0080 dB | at most 0.1 dB | `top_sweep` in `make nb-sweep-200` |
 | Peak-cell agreement, 200 scenarios at 40 dB-Hz, wideband | 99.50 % (one miss) | at least 99 % | `make wb-sweep-200` |
 | Worst peak-to-floor ratio error in the same sweep | 0.0103 dB | at most 0.1 dB | `make wb-sweep-200` |
 | Model's gap and resolution at each miss, narrowband and wideband | 0.00187 dB against 0.00068 dB rms, 0.00028 dB against 0.00063 dB rms, both near-ties | none | `top_sweep.4` with `top_sweep`, `make wb-sweep-200` |
@@ -475,6 +476,11 @@ Each line is a failing test, a missed target or a feature not yet built.
   block gives -14.
   The other wideband points of the test plan are reached by `wb_host_cover`
   and `wb_capture_cover`.
+- The narrowband detection sweep (`top_sweep.1` to `top_sweep.4` and
+  `top_sweep`, about 2,300 s of processor time) is not part of `make ci`,
+  which would otherwise not finish well inside its time on two cores.
+  `make nb-sweep-200` runs it, and CI does not check the narrowband
+  detection rate on each landing.
 - The mutant runs are not part of `make ci`. The 30 rows and their 16
   baselines rebuild and rerun whole tests, which would take `make ci` past its
   time on two cores. `make mutants` runs them (30 of 30 killed in its last
