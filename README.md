@@ -390,25 +390,47 @@ The figures below are printed by `make pnr` for each partition whose run has
 finished. Slacks are the worst slack and the total negative slack with
 propagated clocks and extracted parasitics.
 
-| Figure | Sequencer | Host |
+| Figure | Sequencer | Host | Detect result |
+| --- | --- | --- | --- |
+| Result | pass | pass | pass |
+| Standard cells | 12,352 | 9,354 | 9,825 |
+| Macros | 0 | 0 | 0 |
+| Area, cells and macros | 1,826 um2 | 1,286 um2 | 1,376 um2 |
+| Die area | 4,809 um2 | 3,437 um2 | 3,818 um2 |
+| Setup at WC, worst and TNS | +98.5 ps, 0.0 ps | +91.8 ps, 0.0 ps | +202.6 ps, 0.0 ps |
+| Setup at BC, worst and TNS | +223.2 ps, 0.0 ps | +219.0 ps, 0.0 ps | +653.1 ps, 0.0 ps |
+| Hold at WC, worst and TNS | +27.8 ps, 0.0 ps | +24.7 ps, 0.0 ps | +27.8 ps, 0.0 ps |
+| Hold at BC, worst and TNS | +46.3 ps, 0.0 ps | +39.6 ps, 0.0 ps | +28.7 ps, 0.0 ps |
+| Routed nets | 12,694 of 12,694 | 9,811 of 9,811 | 9,921 of 9,921 |
+| Router DRC violations | 0 | 0 | 0 |
+| Ports with both delays | 928 (7 constant, 0 unconnected, 0 untimed) | 950 (60 constant, 22 unconnected, 0 untimed) | 262 (0 constant, 0 unconnected, 0 untimed) |
+
+The table goes on with the smaller detect partitions.
+
+| Figure | Detect top-K list | Detect cell sum |
 | --- | --- | --- |
 | Result | pass | pass |
-| Standard cells | 12,352 | 9,354 |
+| Standard cells | 6,163 | 1,479 |
 | Macros | 0 | 0 |
-| Area, cells and macros | 1,826 um2 | 1,286 um2 |
-| Die area | 4,809 um2 | 3,437 um2 |
-| Setup at WC, worst and TNS | +98.5 ps, 0.0 ps | +91.8 ps, 0.0 ps |
-| Setup at BC, worst and TNS | +223.2 ps, 0.0 ps | +219.0 ps, 0.0 ps |
-| Hold at WC, worst and TNS | +27.8 ps, 0.0 ps | +24.7 ps, 0.0 ps |
-| Hold at BC, worst and TNS | +46.3 ps, 0.0 ps | +39.6 ps, 0.0 ps |
-| Routed nets | 12,694 of 12,694 | 9,811 of 9,811 |
+| Area, cells and macros | 859 um2 | 261 um2 |
+| Die area | 2,450 um2 | 811 um2 |
+| Setup at WC, worst and TNS | +533.9 ps, 0.0 ps | +644.8 ps, 0.0 ps |
+| Setup at BC, worst and TNS | +770.1 ps, 0.0 ps | +832.6 ps, 0.0 ps |
+| Hold at WC, worst and TNS | +21.7 ps, 0.0 ps | +10.0 ps, 0.0 ps |
+| Hold at BC, worst and TNS | +49.6 ps, 0.0 ps | +32.6 ps, 0.0 ps |
+| Routed nets | 6,161 of 6,161 | 1,617 of 1,617 |
 | Router DRC violations | 0 | 0 |
-| Ports with both delays | 928 (7 constant, 0 unconnected, 0 untimed) | 950 (60 constant, 22 unconnected, 0 untimed) |
+| Ports with both delays | 454 (0 constant, 0 unconnected, 0 untimed) | 197 (0 constant, 0 unconnected, 0 untimed) |
 
-The figures of both come from `make pnr-report` on their finished
+The sequencer and host figures come from `make pnr-report` on their finished
 `make pnr` runs, repeated after a fix to the port check of
-`syn/pnr_report.tcl`. The partitions missing from this table have not been
-run.
+`syn/pnr_report.tcl`. The detect figures come from `make pnr` itself, on two
+cores each (`PNR_CORES=2`), in 9 minutes (cell sum), 28 minutes (top-K list)
+and 47 minutes (result). The host layout is of the RTL before CAP_BLOCKS was
+widened to eight bits, which adds one flip-flop and one register read bit to
+the host. The eight-point kernel's run (`aq_xf_p8`) was stopped in detailed
+routing, with 5,927 violations after the first router iteration, to free
+cores. The partitions missing from these tables have not been run.
 
 ## Known issues
 
@@ -434,8 +456,12 @@ Each line is a failing test, a missed target or a feature not yet built.
 - Layout covers partitions only (see Layout). `aq_top` has not been laid
   out, so a path between units is timed only before placement, where the
   whole narrowband design has a setup margin of 28.4 ps.
-- Of the partitions under Layout, only the sequencer and the host have
-  finished layouts. The others have not been run.
+- Of the partitions under Layout, the sequencer, host, detect result, detect
+  top-K list and detect cell sum have finished layouts that pass. The
+  eight-point kernel's run was stopped in detailed routing, and capture,
+  replica, the radix-5 twiddle multiplier and Winograd core, the detect lane
+  and merge, and the store have not been laid out. The host layout predates
+  the eight-bit CAP_BLOCKS field.
 - Some logic is in no layout partition, because it shares a module with a
   larger sub-module: the transform's sequencer, address generator, bank
   crossbar, banks and maximum tracker, the rounding and twiddle lookup of
