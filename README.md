@@ -217,7 +217,10 @@ enables, and those paths were then pipelined or duplicated.
 | Run time and peak memory | 53 min, 2.0 GB | 79 min, 2.2 GB | none |
 
 Run times are wall-clock times on a shared eight-core machine, with six cores
-allowed and other jobs running on them.
+allowed and other jobs running on them. Both runs are of the RTL before the
+CAP_BLOCKS field was widened from seven to eight bits, which adds a few
+flip-flops to the host and the capture writer. They have not been repeated
+since.
 
 ## Gate-level simulation
 
