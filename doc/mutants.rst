@@ -196,7 +196,12 @@ in total.
 
 Table 6 lists the rows and their results in the last complete run,
 ``python3 scripts/mutants.py run --jobs 2`` on a clean clone. All 30 rows
-were killed, and none is waived.
+were killed, and none is waived. Rows 17 and 18 moved by four lines after
+that run, when a width check was added to the capture writer. Each was then
+planted by hand at its new line in a copy and killed by ``reset_frontend`` on
+the model without coverage: row 17 by the assertion
+``write_only_while_running``, row 18 by a record whose peak differs from the
+model's.
 
 .. table:: Table 6. Mutants and results
 
