@@ -431,9 +431,11 @@ The sequencer and host figures come from `make pnr-report` on their finished
 cores each (`PNR_CORES=2`), in 9 minutes (cell sum), 28 minutes (top-K list)
 and 47 minutes (result). The host layout is of the RTL before CAP_BLOCKS was
 widened to eight bits, which adds one flip-flop and one register read bit to
-the host. The eight-point kernel's run (`aq_xf_p8`) was stopped in detailed
-routing, with 5,927 violations after the first router iteration, to free
-cores. The partitions missing from these tables have not been run.
+the host. The runs of the eight-point kernel (`aq_xf_p8`) and the radix-5
+twiddle multiplier (`aq_xf_cmul`) were stopped in detailed routing, with
+5,927 and 1,171 violations after the first router iteration, to free cores
+for a CI measurement. The partitions missing from these tables have not been
+run.
 
 ## Known issues
 
@@ -460,10 +462,10 @@ Each line is a failing test, a missed target or a feature not yet built.
   out, so a path between units is timed only before placement, where the
   whole narrowband design has a setup margin of 28.4 ps.
 - Of the partitions under Layout, the sequencer, host, detect result, detect
-  top-K list and detect cell sum have finished layouts that pass. The
-  eight-point kernel's run was stopped in detailed routing, and capture,
-  replica, the radix-5 twiddle multiplier and Winograd core, the detect lane
-  and merge, and the store have not been laid out. The host layout predates
+  top-K list and detect cell sum have finished layouts that pass. The runs
+  of the eight-point kernel and the radix-5 twiddle multiplier were stopped
+  in detailed routing, and capture, replica, the radix-5 Winograd core, the
+  detect lane and merge, and the store have not been laid out. The host layout predates
   the eight-bit CAP_BLOCKS field.
 - Some logic is in no layout partition, because it shares a module with a
   larger sub-module: the transform's sequencer, address generator, bank
