@@ -2376,7 +2376,7 @@ class Context:
         self.case_root.mkdir(parents=True, exist_ok=True)
         self.gate = getattr(args, "gate", None)
         self.builder = Builder(getattr(args, "model_dir", None) or model_root(), args.standin,
-                               not args.no_coverage, self.gate, args.build_jobs)
+                               not args.no_coverage, self.gate, getattr(args, "build_jobs", 2))
         self.seed = args.seed
         self.keep = args.keep
         self.count = args.count
