@@ -528,10 +528,12 @@ SATURATED flag of a record can still be set by the detector, so
 
 Table 10 lists every point with the builds in which it applies, its hit
 count in each build and the entries whose simulations hit it, as the entry
-``cover_points`` of the last ``make ci`` run reported them. A hit count of
-0 in a build where the point applies is a point that the present tests do
-not reach, and ``cover_points`` fails on it. The README's known issues list
-those points.
+``cover_points`` of a ``make ci`` run reported them before the wideband tests
+``wb_host_cover`` and ``wb_capture_cover`` were added. Those two tests hit
+26 of the wideband points that show 0 below, and the table has not been
+regenerated since. A hit count of 0 in a build where the point applies is a
+point that the present tests do not reach, and ``cover_points`` fails on it.
+The README's known issues list the points that are still not hit.
 
 .. table:: Table 10. Cover points
 
