@@ -170,7 +170,7 @@ measured it.
 | Ordered, exactly-once job records (job intake unit, abstract neighbours) | proved, k-induction | proof | `formal_sequencer` |
 | Line and branch coverage of the RTL, whole design | 98.8 % and 98.7 % | 90 % | `coverage` |
 | Lowest unit coverage (host lines, store branches) | 96.9 % and 96.6 % | 90 % | `coverage` |
-| Cover points of the test plan hit in every build where they apply | 58 of 96, 3 excluded as unreachable, 35 not hit (known issues) | every point | `cover_points` |
+| Cover points of the test plan hit in every build where they apply | 84 of 96, 4 excluded as unreachable, 8 not hit (known issues) | every point | `cover_points` |
 | Mutants killed, 30 rows over every unit, half in control logic | 30 of 30, none waived | every row killed or waived, at most two waived | `make mutants` |
 
 The narrowband sweep misses one of 200 trials (PRN 30 of snapshot 3011, where
