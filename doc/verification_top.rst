@@ -527,54 +527,54 @@ SATURATED flag of a record can still be set by the detector, so
 ``cp_record_flag_saturated`` is not excluded.
 
 Table 10 lists every point with the builds in which it applies, its hit
-count in each build and the entries whose simulations hit it, as the entry
-``cover_points`` of a ``make ci`` run reported them before the wideband tests
-``wb_host_cover`` and ``wb_capture_cover`` were added. Those two tests hit
-26 of the wideband points that show 0 below, and the table has not been
-regenerated since. A hit count of 0 in a build where the point applies is a
-point that the present tests do not reach, and ``cover_points`` fails on it.
-The README's known issues list the points that are still not hit.
+count in each build and the entries whose simulations hit it, from the
+coverage data of a ``make ci`` run on six cores. In that run ``abort_waiting``
+and ``zero_power`` stopped at start on an argument error of the runner, so
+their hits come from separate runs of the two tests on the same models after
+the fix. A hit count of 0 in a build where the point applies is a point that
+the present tests do not reach, and ``cover_points`` fails on it. The
+README's known issues list those points.
 
 .. table:: Table 10. Cover points
 
    ============================================  ====================================================  =======  ===========  ===========  ====================================
    Point                                         Event                                                 Build    NB hits      WB hits      Tests with hits
    ============================================  ====================================================  =======  ===========  ===========  ====================================
-   cp_record_status_ok                           Record with status OK                                 NB, WB   69           13           abort, abort_early, abort_states, 33
+   cp_record_status_ok                           Record with status OK                                 NB, WB   70           17           abort, abort_early, abort_states, 36
                                                                                                                                           more
-   cp_record_status_desc_error                   Record with DESC_ERROR                                NB, WB   3            1            axi_errors, desc_error,
-                                                                                                                                          wb_axi_errors
+   cp_record_status_desc_error                   Record with DESC_ERROR                                NB, WB   3            2            axi_errors, desc_error,
+                                                                                                                                          wb_axi_errors, 1 more
    cp_record_status_code_error                   Record with CODE_ERROR                                NB, WB   3            2            axi_errors, code_error,
                                                                                                                                           wb_axi_errors
-   cp_record_status_bad_descriptor               Record with BAD_DESCRIPTOR                            NB, WB   17           15           abort_states, axi_errors,
-                                                                                                                                          bad_descriptor, 4 more
-   cp_record_status_data_unavailable             Record with DATA_UNAVAILABLE                          NB, WB   19           1            capture_changes, data_unavailable,
-                                                                                                                                          fe_overflow, 8 more
-   cp_record_status_aborted                      Record with ABORTED                                   NB, WB   5            1            abort, abort_early, abort_states, 2
+   cp_record_status_bad_descriptor               Record with BAD_DESCRIPTOR                            NB, WB   17           20           abort_states, axi_errors,
+                                                                                                                                          bad_descriptor, 5 more
+   cp_record_status_data_unavailable             Record with DATA_UNAVAILABLE                          NB, WB   19           3            capture_changes, data_unavailable,
+                                                                                                                                          fe_overflow, 10 more
+   cp_record_status_aborted                      Record with ABORTED                                   NB, WB   5            4            abort, abort_early, abort_states, 3
                                                                                                                                           more
-   cp_record_flag_detect                         Record with DETECT                                    NB, WB   48           8            abort, abort_early, abort_states, 26
+   cp_record_flag_detect                         Record with DETECT                                    NB, WB   49           12           abort, abort_early, abort_states, 29
                                                                                                                                           more
    cp_record_flag_saturated                      Record with SATURATED                                 NB, WB   0            0            None
    cp_record_flag_zero_power                     Record with ZERO_POWER                                WB       0            2            wb_zero_constant, zero_power
-   cp_seq_abort_in_descriptor_wait               Abort while no job runs and no chip read is open      NB, WB   9            2            abort, abort_states, registers, 1
+   cp_seq_abort_in_descriptor_wait               Abort while no job runs and no chip read is open      NB, WB   9            9            abort, abort_states, registers, 3
                                                                                                                                           more
    cp_seq_abort_in_chip_fetch                    Abort while no job runs and a chip read is open       NB, WB   2            2            abort_states, wb_abort_states
-   cp_seq_abort_in_block_wait                    Abort while a pinned job waits to start its search    NB, WB   1            0            abort_waiting
-   cp_seq_abort_in_code_transform                Abort during a code transform                         NB, WB   1            0            abort_early
-   cp_seq_abort_in_refill                        Abort during a data transform                         NB, WB   1            0            abort_early
+   cp_seq_abort_in_block_wait                    Abort while a pinned job waits to start its search    NB, WB   1            1            abort_waiting, wb_host_cover
+   cp_seq_abort_in_code_transform                Abort during a code transform                         NB, WB   1            1            abort_early, wb_host_cover
+   cp_seq_abort_in_refill                        Abort during a data transform                         NB, WB   1            1            abort_early, wb_host_cover
    cp_seq_abort_in_correlation                   Abort during a correlation transform                  NB, WB   3            1            abort, abort_states, wb_abort_states
-   cp_seq_abort_in_result                        Abort between the last transform and the record       NB, WB   3            0            abort_states
-   cp_seq_abort_in_record_write                  Abort during the AXI write of a record                NB, WB   3            0            abort, abort_states
-   cp_seq_abort_with_job_queued                  Abort with a job in the descriptor queue              NB, WB   3            1            abort, abort_early, abort_states, 1
+   cp_seq_abort_in_result                        Abort between the last transform and the record       NB, WB   3            4            abort_states, wb_host_cover
+   cp_seq_abort_in_record_write                  Abort during the AXI write of a record                NB, WB   3            2            abort, abort_states, wb_host_cover
+   cp_seq_abort_with_job_queued                  Abort with a job in the descriptor queue              NB, WB   3            2            abort, abort_early, abort_states, 2
                                                                                                                                           more
-   cp_seq_abort_dropped                          ABORT_DROPPED event                                   NB, WB   16           4            abort, abort_states, registers, 1
+   cp_seq_abort_dropped                          ABORT_DROPPED event                                   NB, WB   16           15           abort, abort_states, registers, 3
                                                                                                                                           more
-   cp_host_queue_full_with_job_running           Descriptor queue holds two jobs while a job runs      NB, WB   5,043,334    1,281,200    abort, abort_states, axi_errors, 13
+   cp_host_queue_full_with_job_running           Descriptor queue holds two jobs while a job runs      NB, WB   5,043,334    1,359,451    abort, abort_states, axi_errors, 14
                                                                                                                                           more
-   cp_host_result_ring_full                      Record waits for result ring space                    NB, WB   2,045,673    0            ring_full
+   cp_host_result_ring_full                      Record waits for result ring space                    NB, WB   2,045,673    10,048       ring_full, wb_host_cover
    cp_host_record_error_then_resume              RESUME while halted after a record write error        NB, WB   3            2            axi_errors, record_error,
                                                                                                                                           wb_axi_errors
-   cp_host_descriptor_read_slverr                SLVERR beat on a descriptor read                      NB, WB   4            0            desc_error
+   cp_host_descriptor_read_slverr                SLVERR beat on a descriptor read                      NB, WB   4            4            desc_error, wb_host_cover
    cp_host_descriptor_read_decerr                DECERR beat on a descriptor read                      NB, WB   5            4            axi_errors, desc_error,
                                                                                                                                           wb_axi_errors
    cp_host_chip_read_slverr                      SLVERR beat on a chip read                            NB, WB   2            1            axi_errors, code_error,
@@ -583,100 +583,102 @@ The README's known issues list the points that are still not hit.
    cp_host_record_write_slverr                   SLVERR response to a record write                     NB, WB   2            1            axi_errors, record_error,
                                                                                                                                           wb_axi_errors
    cp_host_record_write_decerr                   DECERR response to a record write                     NB, WB   1            1            axi_errors, wb_axi_errors
-   cp_axi_ar_backpressure                        ARVALID held with ARREADY low                         NB, WB   18           0            back_to_back
-   cp_axi_aw_backpressure                        AWVALID held with AWREADY low                         NB, WB   9            0            back_to_back
-   cp_axi_w_backpressure                         WVALID held with WREADY low                           NB, WB   40           0            back_to_back, reset_engine
+   cp_axi_ar_backpressure                        ARVALID held with ARREADY low                         NB, WB   18           6            back_to_back, wb_host_cover
+   cp_axi_aw_backpressure                        AWVALID held with AWREADY low                         NB, WB   9            47           back_to_back, wb_host_cover
+   cp_axi_w_backpressure                         WVALID held with WREADY low                           NB, WB   40           8            back_to_back, reset_engine,
+                                                                                                                                          wb_host_cover
    cp_axi_r_backpressure                         RVALID held with RREADY low                           NB, WB   0            0            None
    cp_axi_b_backpressure                         BVALID held with BREADY low                           NB, WB   0            0            None
-   cp_axi_r_stall                                RREADY high with no beat from the memory              NB, WB   7,026        3,130        abort, abort_early, abort_states, 38
+   cp_axi_r_stall                                RREADY high with no beat from the memory              NB, WB   7,032        3,386        abort, abort_early, abort_states, 40
                                                                                                                                           more
-   cp_axi_b_stall                                BREADY high with no response from the memory          NB, WB   4,462        70           abort, abort_early, abort_states, 38
+   cp_axi_b_stall                                BREADY high with no response from the memory          NB, WB   4,464        396          abort, abort_early, abort_states, 40
                                                                                                                                           more
-   cp_axil_aw_backpressure                       Register AWVALID with AWREADY low                     NB, WB   193          41           abort, abort_early, abort_states, 39
+   cp_axil_aw_backpressure                       Register AWVALID with AWREADY low                     NB, WB   198          97           abort, abort_early, abort_states, 42
                                                                                                                                           more
-   cp_axil_w_backpressure                        Register WVALID with WREADY low                       NB, WB   174          41           abort, abort_early, abort_states, 39
+   cp_axil_w_backpressure                        Register WVALID with WREADY low                       NB, WB   181          83           abort, abort_early, abort_states, 42
                                                                                                                                           more
-   cp_axil_b_backpressure                        Register BVALID with BREADY low                       NB, WB   613          148          abort, abort_early, abort_states, 39
+   cp_axil_b_backpressure                        Register BVALID with BREADY low                       NB, WB   629          306          abort, abort_early, abort_states, 42
                                                                                                                                           more
-   cp_axil_ar_backpressure                       Register ARVALID with ARREADY low                     NB, WB   5            0            registers, reset_first_clock
-   cp_axil_r_backpressure                        Register RVALID with RREADY low                       NB, WB   479          83           abort, abort_early, abort_states, 39
+   cp_axil_ar_backpressure                       Register ARVALID with ARREADY low                     NB, WB   5            5            registers, reset_first_clock,
+                                                                                                                                          wb_host_cover, 1 more
+   cp_axil_r_backpressure                        Register RVALID with RREADY low                       NB, WB   494          233          abort, abort_early, abort_states, 42
                                                                                                                                           more
-   cp_axil_request_first_cycle_after_reset       Register request in the first clock after rst_n       NB, WB   1            0            reset_first_clock
-   cp_fe_sample_first_cycle_after_fe_reset       fe_valid in the first fe_clk after fe_rst_n           NB, WB   2            0            fe_reset_modes
-   cp_reset_in_read_burst                        rst_n alone with a read burst open                    NB, WB   1            0            reset_engine
-   cp_reset_in_write_burst                       rst_n alone with a write burst open                   NB, WB   1            0            reset_engine
-   cp_fe_reset_in_stop_with_job                  fe_rst_n alone, capture stopped, job running          NB, WB   1            0            fe_reset_modes
-   cp_fe_reset_in_continuous_with_job            fe_rst_n alone, continuous capture, job running       NB, WB   2            0            reset_frontend
-   cp_fe_reset_in_one_shot_with_job              fe_rst_n alone, one-shot capture, job running         NB, WB   1            0            fe_reset_modes
-   cp_capture_mode_stop                          Capture stops                                         NB, WB   32           7            abort, abort_early, abort_states, 28
+   cp_axil_request_first_cycle_after_reset       Register request in the first clock after rst_n       NB, WB   1            1            reset_first_clock, wb_host_cover
+   cp_fe_sample_first_cycle_after_fe_reset       fe_valid in the first fe_clk after fe_rst_n           NB, WB   2            3            fe_reset_modes, wb_capture_cover
+   cp_reset_in_read_burst                        rst_n alone with a read burst open                    NB, WB   1            1            reset_engine, wb_host_cover
+   cp_reset_in_write_burst                       rst_n alone with a write burst open                   NB, WB   1            1            reset_engine, wb_host_cover
+   cp_fe_reset_in_stop_with_job                  fe_rst_n alone, capture stopped, job running          NB, WB   1            1            fe_reset_modes, wb_capture_cover
+   cp_fe_reset_in_continuous_with_job            fe_rst_n alone, continuous capture, job running       NB, WB   2            1            reset_frontend, wb_capture_cover
+   cp_fe_reset_in_one_shot_with_job              fe_rst_n alone, one-shot capture, job running         NB, WB   1            1            fe_reset_modes, wb_capture_cover
+   cp_capture_mode_stop                          Capture stops                                         NB, WB   33           10           abort, abort_early, abort_states, 30
                                                                                                                                           more
-   cp_capture_mode_continuous                    Continuous capture                                    NB, WB   17,642,955   1,719,575    abort_waiting, capture_changes,
-                                                                                                                                          capture_modes, 10 more
-   cp_capture_mode_one_shot                      One-shot capture                                      NB, WB   2,862,527    522,885      abort, abort_early, abort_states, 26
+   cp_capture_mode_continuous                    Continuous capture                                    NB, WB   17,642,955   5,082,420    abort_waiting, capture_changes,
+                                                                                                                                          capture_modes, 12 more
+   cp_capture_mode_one_shot                      One-shot capture                                      NB, WB   4,163,054    741,095      abort, abort_early, abort_states, 27
                                                                                                                                           more
-   cp_capture_stop_to_continuous                 Stop to continuous                                    NB, WB   12           1            abort_waiting, capture_changes,
-                                                                                                                                          capture_modes, 10 more
-   cp_capture_stop_to_one_shot                   Stop to one-shot                                      NB, WB   26           7            abort, abort_early, abort_states, 26
+   cp_capture_stop_to_continuous                 Stop to continuous                                    NB, WB   12           4            abort_waiting, capture_changes,
+                                                                                                                                          capture_modes, 12 more
+   cp_capture_stop_to_one_shot                   Stop to one-shot                                      NB, WB   27           7            abort, abort_early, abort_states, 26
                                                                                                                                           more
-   cp_capture_continuous_to_stop                 Continuous to stop                                    NB, WB   6            0            abort_waiting, capture_changes,
-                                                                                                                                          capture_modes, 3 more
-   cp_capture_continuous_to_one_shot             Continuous to one-shot                                NB, WB   1            0            capture_changes
-   cp_capture_one_shot_to_stop                   One-shot to stop, by STOP or at its end               NB, WB   26           7            abort, abort_early, abort_states, 26
+   cp_capture_continuous_to_stop                 Continuous to stop                                    NB, WB   6            3            abort_waiting, capture_changes,
+                                                                                                                                          capture_modes, 5 more
+   cp_capture_continuous_to_one_shot             Continuous to one-shot                                NB, WB   1            1            capture_changes, wb_capture_cover
+   cp_capture_one_shot_to_stop                   One-shot to stop, by STOP or at its end               NB, WB   27           7            abort, abort_early, abort_states, 26
                                                                                                                                           more
-   cp_capture_one_shot_to_continuous             One-shot to continuous                                NB, WB   1            0            capture_changes
+   cp_capture_one_shot_to_continuous             One-shot to continuous                                NB, WB   1            1            capture_changes, wb_capture_cover
    cp_capture_pin_abandons_block                 Pin stops the writer inside a block                   NB, WB   2            1            overrun_restart, residency,
                                                                                                                                           wb_residency
    cp_capture_overrun                            OVERRUN event                                         NB, WB   2            1            overrun_restart, residency,
                                                                                                                                           wb_residency
-   cp_capture_gap                                CAPTURE_GAP event                                     NB, WB   37           0            fe_overflow, fe_reset_modes,
-                                                                                                                                          reset_frontend, 1 more
-   cp_seq_gap_then_tag_invalidation              Tag flush after a gap with a valid tag                NB, WB   8            0            capture_modes, data_unavailable,
-                                                                                                                                          fe_reset_modes, 4 more
-   cp_seq_job_on_oldest_epoch                    Search starts at OLDEST_EPOCH                         NB, WB   45           8            abort, abort_early, abort_states, 30
+   cp_capture_gap                                CAPTURE_GAP event                                     NB, WB   37           2            fe_overflow, fe_reset_modes,
+                                                                                                                                          reset_frontend, 2 more
+   cp_seq_gap_then_tag_invalidation              Tag flush after a gap with a valid tag                NB, WB   8            1            capture_modes, data_unavailable,
+                                                                                                                                          fe_reset_modes, 5 more
+   cp_seq_job_on_oldest_epoch                    Search starts at OLDEST_EPOCH                         NB, WB   45           11           abort, abort_early, abort_states, 32
                                                                                                                                           more
    cp_seq_refill_group_of_slots                  Group of S blocks, offsets not kept together          NB, WB   12           84           speed, wb_schedule
-   cp_seq_refill_group_of_half_slots             Group of S/2 blocks with both offsets kept            NB, WB   12           0            speed
-   cp_seq_tag_hit                                Slot tag hit                                          NB, WB   695          726          abort, abort_early, abort_states, 33
+   cp_seq_refill_group_of_half_slots             Group of S/2 blocks with both offsets kept            NB, WB   12           42           speed, wb_host_cover
+   cp_seq_tag_hit                                Slot tag hit                                          NB, WB   699          932          abort, abort_early, abort_states, 36
                                                                                                                                           more
-   cp_seq_tag_miss                               Slot tag miss                                         NB, WB   349          131          abort, abort_early, abort_states, 35
+   cp_seq_tag_miss                               Slot tag miss                                         NB, WB   352          148          abort, abort_early, abort_states, 37
                                                                                                                                           more
-   cp_seq_spectrum_reused_after_block_left_ring  Search starts on a block older than OLDEST_EPOCH      NB, WB   1            0            stored_after_wrap
-   cp_xf_r5_first_shift_positive                 First radix-5 pass, shift above 0                     NB, WB   6,369        961          abort, abort_early, abort_states, 39
+   cp_seq_spectrum_reused_after_block_left_ring  Search starts on a block older than OLDEST_EPOCH      NB, WB   1            1            stored_after_wrap, wb_host_cover
+   cp_xf_r5_first_shift_positive                 First radix-5 pass, shift above 0                     NB, WB   6,411        1,179        abort, abort_early, abort_states, 42
                                                                                                                                           more
-   cp_xf_r5_first_shift_zero                     First radix-5 pass, shift 0                           NB, WB   319          14           abort, abort_early, abort_states, 34
+   cp_xf_r5_first_shift_zero                     First radix-5 pass, shift 0                           NB, WB   322          20           abort, abort_early, abort_states, 37
                                                                                                                                           more
    cp_xf_r5_first_shift_negative                 First radix-5 pass, shift below 0                     NB, WB   0            0            transform_corners
-   cp_xf_r5_mid_shift_positive                   Middle radix-5 pass, shift above 0                    NB, WB   920          1,016        abort, abort_early, abort_states, 39
+   cp_xf_r5_mid_shift_positive                   Middle radix-5 pass, shift above 0                    NB, WB   927          1,254        abort, abort_early, abort_states, 42
                                                                                                                                           more
-   cp_xf_r5_mid_shift_zero                       Middle radix-5 pass, shift 0                          NB, WB   5,784        12           abort, abort_early, abort_states, 29
+   cp_xf_r5_mid_shift_zero                       Middle radix-5 pass, shift 0                          NB, WB   5,825        14           abort, abort_early, abort_states, 31
                                                                                                                                           more
-   cp_xf_r5_mid_shift_negative                   Middle radix-5 pass, shift below 0                    NB, WB   6,672        922          abort, abort_early, abort_states, 34
+   cp_xf_r5_mid_shift_negative                   Middle radix-5 pass, shift below 0                    NB, WB   6,714        1,130        abort, abort_early, abort_states, 37
                                                                                                                                           more
-   cp_xf_r5_last_shift_positive                  Last radix-5 pass, shift above 0                      NB, WB   6,377        812          abort, abort_early, abort_states, 39
+   cp_xf_r5_last_shift_positive                  Last radix-5 pass, shift above 0                      NB, WB   6,422        1,036        abort, abort_early, abort_states, 42
                                                                                                                                           more
    cp_xf_r5_last_shift_zero                      Last radix-5 pass, shift 0                            NB, WB   311          75           abort_early, capture_changes,
                                                                                                                                           clip_reuse, 11 more
    cp_xf_r5_last_shift_negative                  Last radix-5 pass, shift below 0                      NB, WB   0            88           transform_corners, wb_zero_constant,
                                                                                                                                           zero_power
-   cp_xf_p8_shift_positive                       8-point pass, shift above 0                           NB       6,688        -            abort, abort_early, abort_states, 30
+   cp_xf_p8_shift_positive                       8-point pass, shift above 0                           NB       6,733        -            abort, abort_early, abort_states, 31
                                                                                                                                           more
    cp_xf_p8_shift_zero                           8-point pass, shift 0                                 NB       0            -            None
    cp_xf_p8_shift_negative                       8-point pass, shift below 0                           NB       0            -            transform_corners
-   cp_xf_p16_shift_positive                      16-point pass, shift above 0                          WB       -            887          transform_reduced, transform_reset,
-                                                                                                                                          transform_sqnr_20000, 8 more
+   cp_xf_p16_shift_positive                      16-point pass, shift above 0                          WB       -            1,111        transform_reduced, transform_reset,
+                                                                                                                                          transform_sqnr_20000, 10 more
    cp_xf_p16_shift_zero                          16-point pass, shift 0                                WB       -            0            None
    cp_xf_p16_shift_negative                      16-point pass, shift below 0                          WB       -            88           wb_zero_constant, zero_power
    cp_xf_p2_shift_positive                       Radix-2 pass, shift above 0                           WB       -            4            wb_zero_constant
-   cp_xf_p2_shift_zero                           Radix-2 pass, shift 0                                 WB       -            10           transform_reduced, transform_reset,
-                                                                                                                                          transform_sqnr_20000, 2 more
-   cp_xf_p2_shift_negative                       Radix-2 pass, shift below 0                           WB       -            961          transform_reduced, transform_reset,
-                                                                                                                                          transform_sqnr_20000, 8 more
+   cp_xf_p2_shift_zero                           Radix-2 pass, shift 0                                 WB       -            17           transform_reduced, transform_reset,
+                                                                                                                                          transform_sqnr_20000, 4 more
+   cp_xf_p2_shift_negative                       Radix-2 pass, shift below 0                           WB       -            1,178        transform_reduced, transform_reset,
+                                                                                                                                          transform_sqnr_20000, 10 more
    cp_xf_pass_saturated                          A pass clips                                          NB, WB   0            0            transform_corners
    cp_store_component_clipped                    Stored component clips                                NB, WB   0            0            None
    cp_detect_peak_index_first                    Peak at sample index 0                                NB, WB   2            1            corners, detect_nb_200,
                                                                                                                                           detect_wb_800, 2 more
-   cp_detect_peak_index_last                     Peak at sample index N - 1                            NB, WB   1            0            corners, detect_nb_200,
-                                                                                                                                          detect_nb_5000, 2 more
+   cp_detect_peak_index_last                     Peak at sample index N - 1                            NB, WB   1            1            corners, detect_nb_200,
+                                                                                                                                          detect_nb_5000, 3 more
    cp_detect_peak_cell_first                     Peak in cell 0                                        NB, WB   2            2            corners, detect_nb_200,
                                                                                                                                           detect_wb_800, 3 more
    cp_detect_peak_cell_last                      Peak in cell 41                                       NB, WB   4            1            corners, peak_corners,
@@ -687,12 +689,12 @@ The README's known issues list the points that are still not hit.
                                                                                                                                           wb_zero_constant
    cp_detect_second_peak_outside_exclusion       Second peak at distance E + 1                         NB, WB   2            1            clip_reuse, detect_nb_200,
                                                                                                                                           detect_nb_5000, 4 more
-   cp_detect_detection_set                       Result with detection                                 NB, WB   50           9            abort, abort_early, abort_states, 30
+   cp_detect_detection_set                       Result with detection                                 NB, WB   51           13           abort, abort_early, abort_states, 33
                                                                                                                                           more
-   cp_detect_detection_clear                     Result without detection                              NB, WB   23           5            abort, abort_early, back_to_back, 11
+   cp_detect_detection_clear                     Result without detection                              NB, WB   23           7            abort, abort_early, back_to_back, 12
                                                                                                                                           more
-   cp_detect_zero_floor                          Result with a zero floor                              WB       2            2            abort_early, detect_nb_200,
-                                                                                                                                          detect_wb_800, 2 more
+   cp_detect_zero_floor                          Result with a zero floor                              WB       2            4            abort_early, detect_nb_200,
+                                                                                                                                          detect_wb_800, 3 more
    ============================================  ====================================================  =======  ===========  ===========  ====================================
 
 8. Figures
