@@ -268,19 +268,24 @@ def finish_abort_states(base, case, outcome, aborts, first, codes, queue, queue_
                      "three were fetched ahead of a searched job" % (
                          queue[3].index, fourth_reads[0], queue[0].seq, times[queue_abort]))
 
+    if last is not None:
+        check_late_aborts(base, case, outcome, late, last.seq, queue[0].seq)
+    return outcome
+
+
+def check_late_aborts(base, case, outcome, late, record_seq, taken_seq):
     # Late aborts, placed between the last done and the record's write response
-    if last is None:
-        return outcome
+    model = base.model
+    times = command_times(case)
     seqs = case.log.read_values(base.ABORT_SEQ)
-    if seqs and seqs[-1] != queue[0].seq:
-        outcome.fail("ABORT_SEQ %d after the late aborts, expected %d" % (seqs[-1],
-                                                                          queue[0].seq))
+    if not seqs or seqs[-1] != taken_seq:
+        outcome.fail("ABORT_SEQ %s after the late aborts, expected %d" % (seqs[-1:], taken_seq))
     done_cycle = case.log.xf_progress[-1][0] if case.log.xf_progress else None
     record = [w for w in case.log.writes if w.resp == base.OKAY and w.data
-              and model.Record.from_words(w.data).seq == last.seq]
+              and model.Record.from_words(w.data).seq == record_seq]
     if done_cycle is None or not record or record[0].response_cycle is None:
         outcome.fail("the last job's done or record write was not logged")
-        return outcome
+        return
     in_result = in_write = 0
     for line in late:
         start, end = times.get(line), times.get(line + 1)
@@ -298,7 +303,6 @@ def finish_abort_states(base, case, outcome, aborts, first, codes, queue, queue_
         outcome.fail("no abort fell between the last transform's done and the record write")
     if in_write == 0:
         outcome.fail("no abort fell inside the record write")
-    return outcome
 
 
 # -----------------------------------------------------------------------------

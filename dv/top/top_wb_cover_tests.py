@@ -30,38 +30,6 @@ def transforms_after_last_code(case):
     return None if last is None else kinds[last + 1:]
 
 
-def check_late_aborts(base, case, outcome, late, job, taken_seq):
-    # Late aborts, placed between the last done and the record's write response
-    model = base.model
-    times = cover.command_times(case)
-    seqs = case.log.read_values(base.ABORT_SEQ)
-    if not seqs or seqs[-1] != taken_seq:
-        outcome.fail("ABORT_SEQ %s after the late aborts, expected %d" % (seqs[-1:], taken_seq))
-    done_cycle = case.log.xf_progress[-1][0] if case.log.xf_progress else None
-    record = [w for w in case.log.writes if w.resp == base.OKAY and w.data
-              and model.Record.from_words(w.data).seq == job.seq]
-    if done_cycle is None or not record or record[0].response_cycle is None:
-        outcome.fail("the last job's done or record write was not logged")
-        return
-    in_result = in_write = 0
-    for line in late:
-        start, end = times.get(line), times.get(line + 1)
-        if start is None or end is None or start < done_cycle:
-            outcome.fail("late abort at line %d not timed after the last done" % line)
-        elif end <= record[0].accepted:
-            in_result += 1
-        elif start >= record[0].accepted and end <= record[0].response_cycle:
-            in_write += 1
-    outcome.note("late aborts: %d before the record's AW, %d inside the record write, last "
-                 "done at %d, AW at %d, B at %d" % (in_result, in_write, done_cycle,
-                                                    record[0].accepted,
-                                                    record[0].response_cycle))
-    if in_result == 0:
-        outcome.fail("no abort fell between the last transform's done and the record write")
-    if in_write == 0:
-        outcome.fail("no abort fell inside the record write")
-
-
 # -----------------------------------------------------------------------------
 # Host side: resets, ring full, aborts, descriptor SLVERR, stored spectra
 # -----------------------------------------------------------------------------
@@ -219,7 +187,7 @@ def test_wb_host_cover(base, ctx):
     case.check_records(outcome)
     cover.check_in_transform(case, outcome, aborts.entries[1], "code")
     cover.check_in_transform(case, outcome, aborts.entries[2], "data")
-    check_late_aborts(base, case, outcome, late, reuse, jobs[1].seq)
+    cover.check_late_aborts(base, case, outcome, late, reuse.seq, jobs[1].seq)
 
     # No record went into the full ring
     segments = case.segment_writes()
