@@ -110,15 +110,21 @@ trials. A
 listed known failure (`dv/known_failures.txt`) is reported as XFAIL on the
 closing lines and does not fail the run.
 
-`make ci` took 37 minutes (2,238 s) in a clean clone on eight cores, with
-12,002 s of processor time in its tests, and no other job on the machine. In
-that run the cover point check was still part of the entry `coverage`,
-which failed on it, and it then became the entry `cover_points`.
-Its time on two cores has not been measured. An earlier run under
-`taskset -c 0,1`, with the 40-trial wideband sweep, `top_speed_long` and
-`top_wb_t15` still in the list, had used 98 minutes when it was stopped
-with about 25 entries left. Those three runs then left `make ci`, which
-removes about 4,300 s of processor time.
+`.ci/run` was timed in two clean clones of the same commit on an
+eight-core machine, one under `taskset -c 0,1` and one under
+`taskset -c 2-7`. On two cores it took 79 minutes (4,761 s), with 9,218 s
+of processor time in its tests. During its first 20 minutes two layouts and
+two short simulations ran on the other cores, and the six-core run then
+started and ran within it. On six cores `.ci/run` took 37 minutes
+(2,190 s), with 9,436 s of processor time. Eight cores were not measured
+alone.
+In both runs the entries `top_abort_waiting` and `top_zero_power` stopped at
+start on an argument error of the runner, fixed after, so their processor
+time (about 95 s in an earlier run) is missing from these figures. On six
+cores `top_wb_schedule` started last, after 36 minutes, and then ran alone;
+it has since moved to the head of the list. The same suite before the
+narrowband sweep left `make ci` took 96 minutes (5,752 s, 11,217 s of
+processor time) on two cores.
 
 `make -j3 wb-sweep-200` runs the wideband sweep over the 200 trials of the
 requirement. The trials are drawn in five groups of 40, and the first group
@@ -512,6 +518,9 @@ Each line is a failing test, a missed target or a feature not yet built.
   which would otherwise not finish well inside its time on two cores.
   `make nb-sweep-200` runs it, and CI does not check the narrowband
   detection rate on each landing.
+- `.ci/run` took 37 minutes on six cores, against the aim of about 30 on
+  eight, and 79 minutes on two (see Build and test). Its time on eight cores
+  alone has not been measured.
 - The mutant runs are not part of `make ci`. The 30 rows and their 16
   baselines rebuild and rerun whole tests, which would take `make ci` past its
   time on two cores. `make mutants` runs them (30 of 30 killed in its last
