@@ -431,6 +431,18 @@ def test_axi_errors(base, ctx, wideband=False):
 # -----------------------------------------------------------------------------
 # Register requests in the first clock after rst_n
 # -----------------------------------------------------------------------------
+def register_request_at_reset(base, host, enables):
+    # A read of ID and a write of IRQ_ENABLE valid as rst_n rises
+    host.cmd("RSTREQ", 20, base.ID, base.ID_VALUE, base.MASK32, base.IRQ_ENABLE, enables)
+    host.spend(2000)
+    host.segment += 1
+    host.reset_state()
+    host.read(base.IRQ_ENABLE, enables, 0xFF)
+    host.read(base.STATUS, 0, 0xF)
+    host.read(base.DESC_CONS, 0, base.MASK16)
+    host.read(base.RES_PROD, 0, base.MASK16)
+
+
 def test_reset_first_clock(base, ctx):
     outcome = base.Outcome("reset_first_clock")
     case = base.new_case(ctx, "reset_first_clock")
@@ -441,15 +453,7 @@ def test_reset_first_clock(base, ctx):
     host.submit(host.descriptor(0, 0, code), label="T = 0 before the reset")
     host.wait_records(20000)
 
-    # A read of ID and a write of IRQ_ENABLE valid as rst_n rises
-    host.cmd("RSTREQ", 20, base.ID, base.ID_VALUE, base.MASK32, base.IRQ_ENABLE, enables)
-    host.spend(2000)
-    host.segment += 1
-    host.reset_state()
-    host.read(base.IRQ_ENABLE, enables, 0xFF)
-    host.read(base.STATUS, 0, 0xF)
-    host.read(base.DESC_CONS, 0, base.MASK16)
-    host.read(base.RES_PROD, 0, base.MASK16)
+    register_request_at_reset(base, host, enables)
     host.setup(desc_size=4, res_size=4, irq_enable=enables)
     host.submit(host.descriptor(0, 0, code), label="T = 0 after the reset")
     host.wait_records(20000)

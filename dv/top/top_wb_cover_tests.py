@@ -51,14 +51,7 @@ def test_wb_host_cover(base, ctx):
     spare = host.code(3)
     host.submit(host.descriptor(0, 0, spare), label="T = 0 before the first reset")
     host.wait_records(quick)
-    host.cmd("RSTREQ", 20, base.ID, base.ID_VALUE, base.MASK32, base.IRQ_ENABLE, enables)
-    host.spend(2000)
-    host.segment += 1
-    host.reset_state()
-    host.read(base.IRQ_ENABLE, enables, 0xFF)
-    host.read(base.STATUS, 0, 0xF)
-    host.read(base.DESC_CONS, 0, base.MASK16)
-    host.read(base.RES_PROD, 0, base.MASK16)
+    cover.register_request_at_reset(base, host, enables)
 
     # Reset in the descriptor read burst, with slow memory on every channel
     host.setup(irq_enable=enables)
