@@ -8,15 +8,18 @@ the native block length, 5,000 points (narrowband build, 8 x 625) or 20,000
 points (wideband build, 32 x 625), as a Good-Thomas transform of radix-5 and
 power-of-two Winograd passes in block floating point.
 
-## Release 1.0
+## Status
 
-This revision is release 1.0, in both builds. It has every feature listed
-under Features and specified in `doc/interface.rst`, and no known data
-corruption or hang. The table below sums up its closure figures, each with
-the make target that measured it. The sections below give the details, and
-Known issues lists every failing test, missed target and open item.
+This revision has every feature listed under Features and specified in
+`doc/interface.rst`, in both builds, and no known data corruption or hang.
+It is not a release. A release also needs a passing `make pnr` on every
+unit, whole or through partitions that together hold all of its logic, and
+the layout does not yet have that: some partitions fail or have no routed
+result, and some logic is in no partition (see Layout and Known issues).
+The table below sums up the present closure figures, each with the make
+target that measured it.
 
-| Area | Figure at release 1.0 | Make target |
+| Area | Figure | Make target |
 | --- | --- | --- |
 | Tests | every entry of `make ci` passes, apart from `top_clip_reuse` and `cover_points`, which are known failures | `make ci` |
 | Transform | 88.75 dB and 86.74 dB SQNR, 5,374 and 26,150 cycles, at 5,000 and 20,000 points | `make ci` |
