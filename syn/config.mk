@@ -70,3 +70,11 @@ export MACRO_PLACE_HALO  = 2 2
 # The flow reads this only when the netlist has macros, so partitions
 # without macros do not change
 export MACRO_PLACEMENT_TCL = $(SYN_HOME)/macro_place.tcl
+
+# -----------------------------------------------------------------------------
+# Clock tree
+# -----------------------------------------------------------------------------
+# The hook sets the port clock latency from the built tree and then runs the
+# repair that the flow would otherwise run before it
+export SKIP_CTS_REPAIR_TIMING = 1
+export POST_CTS_TCL           = $(SYN_HOME)/cts_io_latency.tcl

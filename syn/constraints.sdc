@@ -11,6 +11,14 @@ set fe_clk_period $::env(AQ_FE_CLK_PERIOD)
 
 create_clock -name clk -period $clk_period [get_ports clk]
 
+# Ports of the engine domain are timed against a virtual copy of clk. Its
+# source latency stays at zero while clocks are ideal. After clock tree
+# synthesis syn/cts_io_latency.tcl sets it to the partition's own median
+# insertion delay, because the neighbouring units' registers sit behind a
+# tree of similar depth, and a budget from the ideal edge would otherwise
+# lose the whole insertion delay on every output.
+create_clock -name clk_io -period $clk_period
+
 set has_fe_clk [expr {[llength [get_ports -quiet fe_clk]] > 0}]
 if {$has_fe_clk} {
   create_clock -name fe_clk -period $fe_clk_period [get_ports fe_clk]
@@ -44,7 +52,7 @@ proc port_domains {ports} {
 lassign [port_domains [all_inputs -no_clocks]] clk_inputs fe_inputs
 lassign [port_domains [all_outputs]] clk_outputs fe_outputs
 
-foreach {clock period inputs outputs} [list clk $clk_period $clk_inputs $clk_outputs \
+foreach {clock period inputs outputs} [list clk_io $clk_period $clk_inputs $clk_outputs \
                                             fe_clk $fe_clk_period $fe_inputs $fe_outputs] {
   if {[llength $inputs] > 0} {
     set_input_delay -clock $clock -max [expr {$input_max * $period}] $inputs
@@ -68,10 +76,10 @@ proc port_budget {ports input_fraction output_fraction} {
   set inputs  [get_ports -quiet $ports -filter "direction == input"]
   set outputs [get_ports -quiet $ports -filter "direction == output"]
   if {[llength $inputs] > 0 && $input_fraction ne ""} {
-    set_input_delay -clock clk -max [expr {$input_fraction * $clk_period}] $inputs
+    set_input_delay -clock clk_io -max [expr {$input_fraction * $clk_period}] $inputs
   }
   if {[llength $outputs] > 0 && $output_fraction ne ""} {
-    set_output_delay -clock clk -max [expr {$output_fraction * $clk_period}] $outputs
+    set_output_delay -clock clk_io -max [expr {$output_fraction * $clk_period}] $outputs
   }
 }
 
@@ -103,7 +111,7 @@ switch -- $::env(DESIGN_NAME) {
 # set_max_delay that ignores clock latency, plus a false path for hold, which
 # is what -datapath_only means.
 if {$has_fe_clk} {
-  set_clock_groups -asynchronous -allow_paths -group clk -group fe_clk
+  set_clock_groups -asynchronous -allow_paths -group {clk clk_io} -group fe_clk
 
   # Registers of one clock whose name matches a pattern
   proc crossing_cells {clock pattern} {
