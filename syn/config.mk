@@ -78,3 +78,8 @@ export MACRO_PLACEMENT_TCL = $(SYN_HOME)/macro_place.tcl
 # repair that the flow would otherwise run before it
 export SKIP_CTS_REPAIR_TIMING = 1
 export POST_CTS_TCL           = $(SYN_HOME)/cts_io_latency.tcl
+
+# Hold is repaired on estimated parasitics, and the extracted ones of the
+# routed layout came out up to 11 ps worse on output ports, so the repair
+# aims 30 ps past zero
+export HOLD_SLACK_MARGIN = 30
