@@ -47,6 +47,8 @@ TOPS_common     := aq_sync:WIDTH=1 \
                    aq_async_fifo:WIDTH=65,ADDR_W=1 \
                    aq_async_fifo:WIDTH=65,ADDR_W=4 \
                    aq_ram_sp:DEPTH=160,WIDTH=64 \
+                   aq_ram_sp:DEPTH=160,WIDTH=64,READ_LATENCY=2 \
+                   aq_ram_sp:DEPTH=160,WIDTH=64,READ_LATENCY=3 \
                    aq_ram_1r1w:DEPTH=1000,WIDTH=40
 
 BUILDS := nb wb common
@@ -156,8 +158,13 @@ SYN_FLOW       = $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile \
                  SYN_FE_PERIOD=$(SYN_FE_PERIOD)
 SYN_FIGURES = 'standard cells' 'area' 'worst setup slack' 'setup TNS'
 
-# Sizes of the builds' arrays over 4,096 bits, and uneven tilings
+# Sizes of the builds' arrays over 4,096 bits, uneven tilings, and the read
+# latencies of the single-port wrapper
 ASAP7_RAM_TOPS := aq_ram_sp_asap7:DEPTH=40000,WIDTH=64 \
+                  aq_ram_sp_asap7:DEPTH=40000,WIDTH=64,READ_LATENCY=3 \
+                  aq_ram_sp_asap7:DEPTH=9000,WIDTH=40,READ_LATENCY=2 \
+                  aq_ram_sp_asap7:DEPTH=9000,WIDTH=40,READ_LATENCY=3 \
+                  aq_ram_sp_asap7:DEPTH=300,WIDTH=80,READ_LATENCY=3 \
                   aq_ram_sp_asap7:DEPTH=16000,WIDTH=32 \
                   aq_ram_sp_asap7:DEPTH=4000,WIDTH=32 \
                   aq_ram_sp_asap7:DEPTH=1000,WIDTH=32 \

@@ -4,11 +4,30 @@
 
 module tb_aq_ram_asap7;
 
-  // Sizes of the builds' arrays, plus uneven tilings
-  localparam int CASES = 8;
-  localparam bit ONE_PORT[CASES] = '{1'b1, 1'b1, 1'b1, 1'b1, 1'b0, 1'b0, 1'b0, 1'b0};
-  localparam int DEPTHS[CASES] = '{40000, 16000, 1000, 300, 1000, 7000, 320, 100};
-  localparam int WIDTHS[CASES] = '{64, 32, 32, 80, 40, 30, 64, 70};
+  typedef struct packed {
+    bit one_port;
+    int depth;
+    int width;
+    int read_latency;
+  } ram_case_t;
+
+  // Sizes of the builds' arrays, plus uneven tilings, then the read latencies
+  // of the single-port wrapper
+  localparam int CASES = 12;
+  localparam ram_case_t RAMS[CASES] = '{
+      '{1'b1, 40000, 64, 1},
+      '{1'b1, 16000, 32, 1},
+      '{1'b1, 1000, 32, 1},
+      '{1'b1, 300, 80, 1},
+      '{1'b0, 1000, 40, 1},
+      '{1'b0, 7000, 30, 1},
+      '{1'b0, 320, 64, 1},
+      '{1'b0, 100, 70, 1},
+      '{1'b1, 40000, 64, 3},
+      '{1'b1, 9000, 40, 2},
+      '{1'b1, 9000, 40, 3},
+      '{1'b1, 300, 80, 3}
+  };
   localparam int CYCLES = 40000;
   localparam int WATCHDOG_CYCLES = CYCLES + 100;
 
@@ -23,12 +42,13 @@ module tb_aq_ram_asap7;
 
   for (genvar i = 0; i < CASES; i++) begin : gen_case
     tb_aq_ram_asap7_case #(
-        .CASE    (i),
-        .ONE_PORT(ONE_PORT[i]),
-        .DEPTH   (DEPTHS[i]),
-        .WIDTH   (WIDTHS[i]),
-        .CYCLES  (CYCLES),
-        .SEED    (31 + 7 * i)
+        .CASE        (i),
+        .ONE_PORT    (RAMS[i].one_port),
+        .DEPTH       (RAMS[i].depth),
+        .WIDTH       (RAMS[i].width),
+        .READ_LATENCY(RAMS[i].read_latency),
+        .CYCLES      (CYCLES),
+        .SEED        (31 + 7 * i)
     ) u_case (
         .clk     (clk),
         .done    (done[i]),
@@ -55,8 +75,9 @@ module tb_aq_ram_asap7;
     total_errors = 0;
     for (int i = 0; i < CASES; i++) begin
       total_errors += errors[i];
-      $display("case %0d: %0s %0d x %0d, %0d reads compared, %0d errors", i,
-               ONE_PORT[i] ? "single-port" : "1R1W", DEPTHS[i], WIDTHS[i], compared[i], errors[i]);
+      $display("case %0d: %0s %0d x %0d, read latency %0d, %0d reads compared, %0d errors", i,
+               RAMS[i].one_port ? "single-port" : "1R1W", RAMS[i].depth, RAMS[i].width,
+               RAMS[i].read_latency, compared[i], errors[i]);
       if (compared[i] < CYCLES / 4) begin
         $display("ERROR: case %0d compared only %0d reads", i, compared[i]);
         total_errors++;

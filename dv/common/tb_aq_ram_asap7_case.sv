@@ -7,6 +7,7 @@ module tb_aq_ram_asap7_case #(
     parameter bit ONE_PORT,
     parameter int DEPTH,
     parameter int WIDTH,
+    parameter int READ_LATENCY,
     parameter int CYCLES,
     parameter int SEED
 ) (
@@ -35,8 +36,9 @@ module tb_aq_ram_asap7_case #(
   // ---------------------------------------------------------------------------
   if (ONE_PORT) begin : gen_sp
     aq_ram_sp #(
-        .DEPTH(DEPTH),
-        .WIDTH(WIDTH)
+        .DEPTH       (DEPTH),
+        .WIDTH       (WIDTH),
+        .READ_LATENCY(READ_LATENCY)
     ) u_model (
         .clk    (clk),
         .en     (en),
@@ -47,8 +49,9 @@ module tb_aq_ram_asap7_case #(
     );
 
     aq_ram_sp_asap7 #(
-        .DEPTH(DEPTH),
-        .WIDTH(WIDTH)
+        .DEPTH       (DEPTH),
+        .WIDTH       (WIDTH),
+        .READ_LATENCY(READ_LATENCY)
     ) u_tiled (
         .clk    (clk),
         .en     (en),
@@ -92,12 +95,17 @@ module tb_aq_ram_asap7_case #(
   // words in every macro row, and one address in four has a random bit flipped
   // so words that share low address bits meet. A read is checked only once its
   // word has been written, because the two views start with different contents.
-  bit          written      [DEPTH];
-  int unsigned window_base;
-  int unsigned cycle;
-  bit          last_known;
-  bit          read_pending;
-  bit          read_known;
+  // Both views are compared with the words the testbench wrote, READ_LATENCY
+  // clocks after the read.
+  bit                      written     [       DEPTH];
+  logic        [WIDTH-1:0] stored      [       DEPTH];
+  int unsigned             window_base;
+  int unsigned             cycle;
+  bit                      last_known;
+  logic        [WIDTH-1:0] last_word;
+  bit                      read_pending[READ_LATENCY];
+  bit                      read_known  [READ_LATENCY];
+  logic        [WIDTH-1:0] read_word   [READ_LATENCY];
 
   function automatic logic [ADDR_W-1:0] pick_address();
     int unsigned address;
@@ -123,21 +131,25 @@ module tb_aq_ram_asap7_case #(
       run_seed = 0;
     end
     void'($urandom(SEED + 1000 * run_seed));
-    done         = 1'b0;
-    errors       = 0;
-    compared     = 0;
-    window_base  = 0;
-    last_known   = 1'b0;
-    read_pending = 1'b0;
-    read_known   = 1'b0;
-    en           = 1'b0;
-    we           = 1'b0;
-    wr_en        = 1'b0;
-    rd_en        = 1'b0;
-    addr         = '0;
-    wr_addr      = '0;
-    rd_addr      = '0;
-    wr_data      = '0;
+    done        = 1'b0;
+    errors      = 0;
+    compared    = 0;
+    window_base = 0;
+    last_known  = 1'b0;
+    last_word   = '0;
+    for (int stage = 0; stage < READ_LATENCY; stage++) begin
+      read_pending[stage] = 1'b0;
+      read_known[stage]   = 1'b0;
+      read_word[stage]    = '0;
+    end
+    en      = 1'b0;
+    we      = 1'b0;
+    wr_en   = 1'b0;
+    rd_en   = 1'b0;
+    addr    = '0;
+    wr_addr = '0;
+    rd_addr = '0;
+    wr_data = '0;
 
     for (cycle = 0; cycle < CYCLES; cycle++) begin
       if ($urandom_range(999) < 3) begin
@@ -152,18 +164,29 @@ module tb_aq_ram_asap7_case #(
       rd_addr = pick_address();
       wr_data = random_word();
 
+      // Reads in flight
+      for (int stage = READ_LATENCY - 1; stage > 0; stage--) begin
+        read_pending[stage] = read_pending[stage-1];
+        read_known[stage]   = read_known[stage-1];
+        read_word[stage]    = read_word[stage-1];
+      end
+
       // A read sees the words written before this edge
       if (ONE_PORT) begin
-        read_pending = en && !we;
-        read_known   = written[addr];
+        read_pending[0] = en && !we;
+        read_known[0]   = written[addr];
+        read_word[0]    = stored[addr];
         if (en && we) begin
           written[addr] = 1'b1;
+          stored[addr]  = wr_data;
         end
       end else begin
-        read_pending = rd_en;
-        read_known   = written[rd_addr];
+        read_pending[0] = rd_en;
+        read_known[0]   = written[rd_addr];
+        read_word[0]    = stored[rd_addr];
         if (wr_en) begin
           written[wr_addr] = 1'b1;
+          stored[wr_addr]  = wr_data;
         end
       end
 
@@ -171,16 +194,17 @@ module tb_aq_ram_asap7_case #(
       #1;
 
       // Held output is compared too, for as long as the last read was known
-      if (read_pending) begin
-        last_known = read_known;
+      if (read_pending[READ_LATENCY-1]) begin
+        last_known = read_known[READ_LATENCY-1];
+        last_word  = read_word[READ_LATENCY-1];
       end
       if (last_known) begin
         compared++;
-        if (tiled_rd_data !== model_rd_data) begin
+        if (tiled_rd_data !== last_word || model_rd_data !== last_word) begin
           errors++;
           if (errors <= 10) begin
-            $display("ERROR: case %0d cycle %0d: tiled %h, model %h", CASE, cycle, tiled_rd_data,
-                     model_rd_data);
+            $display("ERROR: case %0d cycle %0d: tiled %h, model %h, written %h", CASE, cycle,
+                     tiled_rd_data, model_rd_data, last_word);
           end
         end
       end

@@ -4,7 +4,8 @@
 
 module aq_ram_sp #(
     parameter int DEPTH,
-    parameter int WIDTH
+    parameter int WIDTH,
+    parameter int READ_LATENCY = 1
 ) (
     input  logic                     clk,
     input  logic                     en,
@@ -23,8 +24,9 @@ module aq_ram_sp #(
 
   if (USE_MACROS) begin : gen_macros
     aq_ram_sp_asap7 #(
-        .DEPTH(DEPTH),
-        .WIDTH(WIDTH)
+        .DEPTH       (DEPTH),
+        .WIDTH       (WIDTH),
+        .READ_LATENCY(READ_LATENCY)
     ) u_macros (
         .clk    (clk),
         .en     (en),
@@ -37,16 +39,33 @@ module aq_ram_sp #(
     // -------------------------------------------------------------------------
     // Behavioral model
     // -------------------------------------------------------------------------
-    logic [WIDTH-1:0] mem[DEPTH];
+    logic [WIDTH-1:0] mem       [DEPTH];
+    logic [WIDTH-1:0] read_word;
 
     always_ff @(posedge clk) begin
       if (en) begin
         if (we) begin
           mem[addr] <= wr_data;
         end else begin
-          rd_data <= mem[addr];
+          read_word <= mem[addr];
         end
       end
+    end
+
+    // Later read stages delay the held word as it is
+    if (READ_LATENCY > 1) begin : gen_delay
+      logic [READ_LATENCY-2:0][WIDTH-1:0] delay;
+
+      always_ff @(posedge clk) begin
+        delay[0] <= read_word;
+        for (int stage = 1; stage < READ_LATENCY - 1; stage++) begin
+          delay[stage] <= delay[stage-1];
+        end
+      end
+
+      assign rd_data = delay[READ_LATENCY-2];
+    end else begin : gen_direct
+      assign rd_data = read_word;
     end
   end
 

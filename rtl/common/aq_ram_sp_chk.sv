@@ -4,11 +4,14 @@
 
 module aq_ram_sp_chk #(
     parameter int DEPTH,
-    parameter int WIDTH
+    parameter int WIDTH,
+    parameter int READ_LATENCY
 ) (
     input logic                     clk,
     input logic                     en,
-    input logic [$clog2(DEPTH)-1:0] addr
+    input logic                     we,
+    input logic [$clog2(DEPTH)-1:0] addr,
+    input logic [        WIDTH-1:0] rd_data
 );
 
   if (DEPTH < 2) begin : gen_depth_check
@@ -17,6 +20,11 @@ module aq_ram_sp_chk #(
 
   if (WIDTH < 1) begin : gen_width_check
     $error("aq_ram_sp needs WIDTH >= 1");
+  end
+
+  // The ASAP7 wrapper has at most two read registers after the macros
+  if (READ_LATENCY < 1 || READ_LATENCY > 3) begin : gen_latency_check
+    $error("aq_ram_sp needs READ_LATENCY of 1 to 3");
   end
 
   // ---------------------------------------------------------------------------
@@ -52,13 +60,30 @@ module aq_ram_sp_chk #(
   address_in_range :
   assert property (@(posedge clk) armed && en |-> int'(addr) < DEPTH);
 
+  // ---------------------------------------------------------------------------
+  // Read latency
+  // ---------------------------------------------------------------------------
+  // The read data may change only READ_LATENCY clocks after a read, and holds
+  // through writes and idle clocks.
+  read_data_held :
+  assert property (@(posedge clk) armed && $past(
+      armed, READ_LATENCY
+  ) && !$past(
+      en && !we, READ_LATENCY
+  ) |-> $stable(
+      rd_data
+  ));
+
 endmodule
 
 bind aq_ram_sp aq_ram_sp_chk #(
-    .DEPTH(DEPTH),
-    .WIDTH(WIDTH)
+    .DEPTH       (DEPTH),
+    .WIDTH       (WIDTH),
+    .READ_LATENCY(READ_LATENCY)
 ) u_aq_ram_sp_chk (
-    .clk (clk),
-    .en  (en),
-    .addr(addr)
+    .clk    (clk),
+    .en     (en),
+    .we     (we),
+    .addr   (addr),
+    .rd_data(rd_data)
 );
