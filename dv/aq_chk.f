@@ -6,6 +6,7 @@ rtl/common/aq_ram_1r1w_chk.sv
 rtl/transform/aq_transform_chk.sv
 rtl/transform/aq_xf_kernel_chk.sv
 rtl/replica/aq_replica_chk.sv
+rtl/replica/aq_replica_fetch_chk.sv
 rtl/capture/aq_capture_chk.sv
 rtl/store/aq_spectrum_store_chk.sv
 rtl/detect/aq_detect_chk.sv

@@ -174,30 +174,28 @@ module aq_capture
   // Snapshot port
   // ---------------------------------------------------------------------------
   // Writes win the port. A granted read is registered into the RAM in the
-  // next clock, so its data is out two clocks after the grant.
-  logic                   read_grant;
-  logic                   ram_en;
-  logic                   ram_we;
-  logic [SNAP_ADDR_W-1:0] ram_addr;
-  logic [ AXI_DATA_W-1:0] ram_wr_data;
-  logic [ AXI_DATA_W-1:0] ram_rd_data;
-  logic                   read_issued;
-  logic                   read_valid;
+  // next clock, and the RAM registers its data twice after the macros, so the
+  // data is out SNAP_READ_LATENCY clocks after the grant.
+  logic                         read_grant;
+  logic                         ram_en;
+  logic                         ram_we;
+  logic [      SNAP_ADDR_W-1:0] ram_addr;
+  logic [       AXI_DATA_W-1:0] ram_wr_data;
+  logic [       AXI_DATA_W-1:0] ram_rd_data;
+  logic [SNAP_READ_LATENCY-1:0] read_stage;
 
   assign read_grant = snap.req && !write_valid;
   assign snap.gnt   = read_grant;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      ram_en      <= 1'b0;
-      ram_we      <= 1'b0;
-      read_issued <= 1'b0;
-      read_valid  <= 1'b0;
+      ram_en     <= 1'b0;
+      ram_we     <= 1'b0;
+      read_stage <= '0;
     end else begin
-      ram_en      <= write_valid || read_grant;
-      ram_we      <= write_valid;
-      read_issued <= read_grant;
-      read_valid  <= read_issued;
+      ram_en     <= write_valid || read_grant;
+      ram_we     <= write_valid;
+      read_stage <= {read_stage[SNAP_READ_LATENCY-2:0], read_grant};
     end
   end
 
@@ -211,8 +209,9 @@ module aq_capture
   end
 
   aq_ram_sp #(
-      .DEPTH(SNAP_WORDS),
-      .WIDTH(AXI_DATA_W)
+      .DEPTH       (SNAP_WORDS),
+      .WIDTH       (AXI_DATA_W),
+      .READ_LATENCY(SNAP_RAM_LATENCY)
   ) u_snapshot (
       .clk    (clk),
       .en     (ram_en),
@@ -222,7 +221,7 @@ module aq_capture
       .rd_data(ram_rd_data)
   );
 
-  assign snap.rvalid = read_valid;
+  assign snap.rvalid = read_stage[SNAP_READ_LATENCY-1];
   assign snap.rdata  = ram_rd_data;
 
 endmodule

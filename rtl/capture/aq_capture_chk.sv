@@ -218,11 +218,14 @@ module aq_capture_chk
   write_wins_port :
   assert property (@(posedge clk) disable iff (!rst_n) write_valid |-> !snap_gnt);
 
-  read_data_two_after_grant :
-  assert property (@(posedge clk) disable iff (!rst_n) snap_gnt |-> ##2 snap_rvalid);
+  read_data_at_latency :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    snap_gnt |-> ##SNAP_READ_LATENCY snap_rvalid);
 
   read_data_only_after_grant :
-  assert property (@(posedge clk) disable iff (!rst_n) snap_rvalid |-> $past(snap_gnt, 2));
+  assert property (@(posedge clk) disable iff (!rst_n) snap_rvalid |-> $past(
+      snap_gnt, SNAP_READ_LATENCY
+  ));
 
   read_address_in_ring :
   assert property (@(posedge clk) disable iff (!rst_n) snap_req |-> int'(snap_addr) < SNAP_WORDS);

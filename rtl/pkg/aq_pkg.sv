@@ -154,4 +154,12 @@ package aq_pkg;
     CAP_ONE_SHOT   = 2'd2
   } capture_mode_e;
 
+  // ---------------------------------------------------------------------------
+  // Snapshot reads
+  // ---------------------------------------------------------------------------
+  // Two registers follow the snapshot macros, so no macro output leaves the
+  // capture unit, and the capture registers the request before the RAM
+  localparam int SNAP_RAM_LATENCY  = 3;
+  localparam int SNAP_READ_LATENCY = SNAP_RAM_LATENCY + 1;  // grant to rvalid
+
 endpackage

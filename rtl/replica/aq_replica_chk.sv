@@ -123,8 +123,7 @@ module aq_replica_chk
   ));
 
   snapshot_data_expected :
-  assert property (@(posedge clk) disable iff (!rst_n)
-    snap_rvalid |-> data_command && return_valid[1]);
+  assert property (@(posedge clk) disable iff (!rst_n) snap_rvalid |-> running && data_command);
 
   chip_read_only_for_code :
   assert property (@(posedge clk) disable iff (!rst_n)

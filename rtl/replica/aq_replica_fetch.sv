@@ -5,9 +5,10 @@
 module aq_replica_fetch
   import aq_pkg::*;
 #(
-    parameter bit WIDEBAND = 1'b0,
-    parameter int COUNT_W  = 12,
-    parameter int DEPTH    = 4
+    parameter bit WIDEBAND     = 1'b0,
+    parameter int COUNT_W      = 12,
+    parameter int DEPTH        = 4,
+    parameter int SNAP_LATENCY = SNAP_READ_LATENCY
 ) (
     input logic clk,
     input logic rst_n,
@@ -82,8 +83,9 @@ module aq_replica_fetch
   // ---------------------------------------------------------------------------
   // Lane pointers and credits
   // ---------------------------------------------------------------------------
-  // A lane reserves a FIFO slot when its read is chosen, so a returning word
-  // always finds room.
+  // A lane reserves a FIFO slot when its read is chosen and frees it when the
+  // word is popped, so a returning word always finds room whatever the read
+  // latency.
   logic                                    code_words;
   logic                                    chip_high;
   logic [      LANES-1:0][SNAP_ADDR_W-1:0] pointer;
@@ -173,25 +175,32 @@ module aq_replica_fetch
   // ---------------------------------------------------------------------------
   // Returns
   // ---------------------------------------------------------------------------
-  // Both sources return two clocks after the request is taken
-  logic [           1:0]             return_valid;
-  logic [           1:0][LANE_W-1:0] return_lane;
-  logic                              return_push;
-  logic [AXI_DATA_W-1:0]             return_data;
+  // The chip buffer returns CHIP_LATENCY clocks after a read and the snapshot
+  // SNAP_LATENCY clocks after a grant. The lane tags of both run down one
+  // line, and each source takes its tag at its own depth.
+  localparam int CHIP_LATENCY = 2;
+  localparam int TAG_DEPTH = SNAP_LATENCY > CHIP_LATENCY ? SNAP_LATENCY : CHIP_LATENCY;
+
+  logic [CHIP_LATENCY-1:0]             return_valid;
+  logic [   TAG_DEPTH-1:0][LANE_W-1:0] return_lane;
+  logic                                return_push;
+  logic [      LANE_W-1:0]             push_lane;
+  logic [  AXI_DATA_W-1:0]             return_data;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       return_valid <= '0;
     end else begin
-      return_valid <= {return_valid[0], request_taken};
+      return_valid <= {return_valid[CHIP_LATENCY-2:0], request_taken};
     end
   end
 
   always_ff @(posedge clk) begin
-    return_lane <= {return_lane[0], request_lane};
+    return_lane <= {return_lane[TAG_DEPTH-2:0], request_lane};
   end
 
-  assign return_push = code_words ? return_valid[1] : snap.rvalid;
+  assign return_push = code_words ? return_valid[CHIP_LATENCY-1] : snap.rvalid;
+  assign push_lane   = code_words ? return_lane[CHIP_LATENCY-1] : return_lane[SNAP_LATENCY-1];
   assign return_data = code_words ? chip_read_held : snap.rdata;
 
   // ---------------------------------------------------------------------------
@@ -202,7 +211,7 @@ module aq_replica_fetch
   logic [LANES-1:0][$clog2(DEPTH+1)-1:0] fifo_count;
 
   for (genvar j = 0; j < LANES; j++) begin : gen_lane
-    assign fifo_push[j] = return_push && return_lane[1] == LANE_W'(j);
+    assign fifo_push[j] = return_push && push_lane == LANE_W'(j);
 
     aq_fifo #(
         .WIDTH(AXI_DATA_W),
