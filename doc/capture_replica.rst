@@ -156,15 +156,44 @@ finds its blocks resident keeps them.
 A reader holds ``req`` and ``addr`` until ``gnt``. ``gnt`` is high in the
 same clock as ``req`` unless the writer uses the port in that clock. At the
 front-end rates of the specification the writer takes at most one clock in
-240. ``rvalid`` and ``rdata`` come exactly two clocks after a
-granted clock, because the request is registered before the RAM.
+240. ``rvalid`` and ``rdata`` come exactly four clocks after a granted
+clock, a latency that ``aq_pkg`` gives as ``SNAP_READ_LATENCY``. The request
+is registered before the RAM, and the RAM wrapper ``aq_ram_sp`` is built with
+``READ_LATENCY`` 3, so the read data pass two registers after the RAM and the
+port is driven from a register. The other RAMs of the design keep
+``READ_LATENCY`` 1.
+
+On ASAP7 the snapshot maps to 20 rows of two 2,048 x 39 macros. In the
+layout of the capture partition (``make pnr``) the read path through a
+multiplexer over all 20 rows took about 1,250 ps, more than the 1,666 ps
+cycle leaves after the macro's clock-to-output time (218 ps) and the later
+clock of the spread macros. The multiplexer is therefore split over the two
+registers, four rows to a group in the first and the five
+groups in the second, and each group has its own copy of the row select.
+Table 4 gives the stages of a read granted in clock t.
+
+.. table:: Table 4. Snapshot read stages on ASAP7
+
+   =====  ========================================================================
+   Clock  Stage
+   =====  ========================================================================
+   t      ``gnt`` high, address and enable registered
+   t + 1  RAM access
+   t + 2  Macro output, row chosen within its group and registered
+   t + 3  Group chosen and registered
+   t + 4  ``rvalid`` high and ``rdata`` valid
+   =====  ========================================================================
+
+The group registers load only on a read, so ``rdata`` holds the last word
+read through writes and idle clocks, as in the behavioral model, which
+delays its read register by two clocks.
 
 2.6 Ports
 ---------
 
-Table 4 lists the ports of ``aq_capture``.
+Table 5 lists the ports of ``aq_capture``.
 
-.. table:: Table 4. Ports of aq_capture
+.. table:: Table 5. Ports of aq_capture
 
    ========  ==========================  =====  ==============================================
    Port      Type                        Width  Function
@@ -188,17 +217,26 @@ Table 4 lists the ports of ``aq_capture``.
 
 A start with kind XF_CODE or XF_DATA is taken while ``ready`` is high, and
 ``ready`` falls in the next clock. Starts of other kinds are ignored. After
-six clocks of setup the lanes fetch their first words, and the first beat
-leaves 21 clocks after the start when no snapshot read is refused. The beats
+six clocks of setup the lanes fetch their first words. The first beat of a
+code command leaves 21 clocks after the start, and that of a data command 23
+clocks after it when no snapshot read is refused, because a snapshot word
+takes two clocks longer than a chip word. The beats
 carry index 0 to N/5 - 1 in order. A beat leaves in every clock in which all
 five lanes hold a word, so bubbles appear only when snapshot reads are
 refused for long. ``ready`` rises in the clock after the last beat.
 
 Each lane has a four-word FIFO (``aq_fifo``) and takes a credit when its read
-is chosen, so a returning word always finds room. One request register
-serves the snapshot port (data) or the chip buffer (code), and lanes are
-chosen round robin. A wideband data command needs five reads in eight clocks,
-a narrowband one five in 32. Every lane reads exactly the words it uses, and
+is chosen, so a returning word always finds room. The credit comes back when
+the word leaves the FIFO, so the credits bound the words held and in flight
+together, whatever the read latency. One request register serves the
+snapshot port (data) or the chip buffer (code), and lanes are chosen round
+robin. The lane of each read travels down a tag line, which the chip buffer
+taps two clocks after its read and the snapshot ``SNAP_LATENCY`` clocks after
+its grant. ``SNAP_LATENCY`` is a parameter of ``aq_replica_fetch``, and its
+default is ``SNAP_READ_LATENCY``. A word chosen in clock t reaches the head
+of its FIFO in clock t + 6 (data) or t + 4 (code). A wideband data command
+needs five reads in eight clocks, a narrowband one five in 32, and no lane uses
+more than one word in eight clocks, so four credits cover the round trip. Every lane reads exactly the words it uses, and
 the last beat drops the words still held, so the FIFOs are empty between
 commands. Snapshot reads stay inside the commanded block.
 
@@ -256,10 +294,10 @@ two stages. A data beat leaves six clocks after the lanes advance.
 lane value is the lane value times 2^src_exp. The first radix-5 pass forms a
 5-point DFT of five lane values and turns outputs by twiddles. Its output
 magnitude is therefore at most five times the largest input magnitude, and
-no component exceeds the magnitude. Table 5 gives the constants and the
+no component exceeds the magnitude. Table 6 gives the constants and the
 resulting bound, which must stay below 2^19 - 1 = 524,287.
 
-.. table:: Table 5. Source scaling
+.. table:: Table 6. Source scaling
 
    ==================  ==========================  =======  =========  ===================
    Kind                Largest lane magnitude      src_exp  src_shift  First-pass bound
@@ -276,10 +314,10 @@ The margin of at least 6% covers the rounding inside the first pass.
 3.5 Ports
 ---------
 
-Table 6 lists the ports of ``aq_replica``. The lane interface must be built
+Table 7 lists the ports of ``aq_replica``. The lane interface must be built
 with INDEX_W = $clog2(N/5), which is 10 narrowband and 12 wideband.
 
-.. table:: Table 6. Ports of aq_replica
+.. table:: Table 7. Ports of aq_replica
 
    =======  =========================  =====  ================================================
    Port     Type                       Width  Function
@@ -295,29 +333,38 @@ with INDEX_W = $clog2(N/5), which is 10 narrowband and 12 wideband.
 4. Assertions
 =============
 
-The bound checkers ``aq_capture_chk`` and ``aq_replica_chk`` carry their own
-``bind`` statements and are for simulation only. Table 7 lists what they
-check.
+The bound checkers ``aq_capture_chk``, ``aq_replica_chk`` and
+``aq_replica_fetch_chk`` carry their own ``bind`` statements and are for
+simulation only. Table 8 lists what they check.
 
-.. table:: Table 7. Checker properties
+.. table:: Table 8. Checker properties
 
-   ==============  ====================================================================
-   Checker         Properties
-   ==============  ====================================================================
-   aq_capture_chk  Window span at most D - 2, opens on one block, ends step by at most
-                   one, idle while stopped. No RAM write into the slot of a pinned
-                   block that was resident, once the pin settled, in the clock the
-                   write was decided, and such a block never leaves the window except
-                   by a restart. A pin on a block not yet captured allows the writes
-                   that complete it. Grant only on request, always when the port is
-                   free, never with a write. Read data exactly two clocks after a
-                   grant. Addresses below 40,000. Events one-hot and one clock long.
-                   A one-shot takes fewer than K blocks into the window while it
-                   runs, and exactly K since the last clear when it stops by itself.
-   aq_replica_chk  Start only while ready and only for code or data. Beats only while
-                   a command runs, indexes 0 to N/5 - 1 in order, all of them before
-                   ready. Snapshot reads only for data commands, held until granted,
-                   inside the commanded block. Chip reads only for code commands and
-                   only of the commanded buffer. Lane FIFOs never refuse a word, and
-                   nothing is held or in flight while ready.
-   ==============  ====================================================================
+   ====================  ==============================================================
+   Checker               Properties
+   ====================  ==============================================================
+   aq_capture_chk        Window span at most D - 2, opens on one block, ends step by at
+                         most one, idle while stopped. No RAM write into the slot of a
+                         pinned block that was resident, once the pin settled, in the
+                         clock the write was decided, and such a block never leaves the
+                         window except by a restart. A pin on a block not yet captured
+                         allows the writes that complete it. Grant only on request,
+                         always when the port is free, never with a write. Read data
+                         exactly ``SNAP_READ_LATENCY`` clocks after a grant and at no
+                         other time. Addresses below 40,000. Events one-hot and one
+                         clock long. A one-shot takes fewer than K blocks into the
+                         window while it runs, and exactly K since the last clear when
+                         it stops by itself.
+   aq_replica_chk        Start only while ready and only for code or data. Beats only
+                         while a command runs, indexes 0 to N/5 - 1 in order, all of
+                         them before ready. Snapshot reads only for data commands, held
+                         until granted, inside the commanded block, and their data only
+                         while a data command runs. Chip reads only for code commands
+                         and only of the commanded buffer. Lane FIFOs never refuse a
+                         word, and nothing is held or in flight while ready.
+   aq_replica_fetch_chk  Snapshot data exactly ``SNAP_LATENCY`` clocks after a granted
+                         request and at no other time. Every returning word goes to the
+                         lane of the oldest read still due, and no more reads are due
+                         than the latency of the source. The credits of a lane equal
+                         its held words, its words in flight and its waiting request,
+                         and never exceed the FIFO depth.
+   ====================  ==============================================================
