@@ -21,15 +21,15 @@ target that measured it.
 
 | Area | Figure | Make target |
 | --- | --- | --- |
-| Tests | every entry of `make ci` passes, apart from `top_clip_reuse` and `cover_points`, which are known failures | `make ci` |
+| Tests | every entry of `make ci` passed on the RTL before the snapshot read registers, apart from `top_clip_reuse` and `cover_points`, which are known failures, and the entries run since pass (see Known issues) | `make ci` |
 | Transform | 88.75 dB and 86.74 dB SQNR, 5,374 and 26,150 cycles, at 5,000 and 20,000 points | `make ci` |
-| Search time, narrowband | 240,311 to 265,102 cycles per code per block for T = 1 to 64 | `make ci`, `make long` |
+| Search time, narrowband | 240,315 to 245,223 cycles per code per block for T = 1 to 17, and 265,102 for T = 64 on the RTL before the snapshot read registers | `make ci`, `make long` |
 | Detection, 200 scenarios at 40 dB-Hz | 99.50 % in both builds | `make nb-sweep-200`, `make wb-sweep-200` |
 | Coverage | 98.8 % of lines, 98.7 % of branches, 84 of 96 cover points hit and 4 excluded | `make ci` |
 | Mutants | 30 of 30 killed | `make mutants` |
-| Synthesis at 600 MHz, before placement | +144.3 ps (narrowband) and +129.6 ps (wideband) worst setup slack | `make synth`, `make synth SYN_BUILD=wb` |
-| Layout at 600 MHz | 9 of the 13 partitions pass, the capture fails setup by up to 964.5 ps, the detect lane was stopped in routing, and 2 were not run (see Known issues) | `make pnr` |
-| Gate level, narrowband netlist | reset from X passes, and `registers` and `basic` pass | `make gate-reset`, `make gate-top` |
+| Synthesis at 600 MHz, before placement | +144.3 ps (narrowband) and +129.6 ps (wideband) worst setup slack, on the RTL before the snapshot read registers | `make synth`, `make synth SYN_BUILD=wb` |
+| Layout at 600 MHz | 9 of the 13 partitions pass, the capture failed setup by up to 964.5 ps on the RTL before the snapshot read registers and has not been run since, the detect lane was stopped in routing, and 2 were not run (see Known issues) | `make pnr` |
+| Gate level, narrowband netlist | reset from X passes, and `registers` and `basic` pass, on the netlist of the RTL before the snapshot read registers | `make gate-reset`, `make gate-top` |
 
 ## Block diagram
 
@@ -188,8 +188,8 @@ measured it.
 | Cycles per 5,000-point transform | 5,374 | at most 6,000 | `transform_sqnr_5000` |
 | Cycles per 20,000-point transform | 26,150 | at most 27,500 | `transform_sqnr_20000` |
 | Worst transform span in the engine, narrowband and wideband | 5,374 and 26,150 | at most 6,000 and 27,500 | `top_` entries of both builds |
-| Search cycles per code per block, narrowband, T = 1 / 8 / 9 / 16 / 17 | 245,219 / 240,311 / 241,799 / 240,712 / 243,645 | at most 280,000 | `top_speed` |
-| Search cycles per code per block, narrowband, T = 64 | 265,102 | at most 280,000 | `top_speed_long` |
+| Search cycles per code per block, narrowband, T = 1 / 8 / 9 / 16 / 17 | 245,223 / 240,315 / 241,803 / 240,716 / 243,650 | at most 280,000 | `top_speed` |
+| Search cycles per code per block, narrowband, T = 64, RTL before the snapshot read registers | 265,102 | at most 280,000 | `top_speed_long` |
 | Data and correlation transforms per job, narrowband T = 1, 8, 9, 16, 17, 64 and wideband T = 1, 4, 5, 15 | equal to the schedule in every job | schedule of `doc/sequencer.rst` | `top_speed`, `top_speed_long`, `top_wb_basic`, `top_wb_schedule`, `top_wb_t15` |
 | Peak-cell agreement with the float64 model, 200 scenarios at 40 dB-Hz, narrowband | 99.50 % | at least 99 % | `top_sweep` in `make nb-sweep-200` |
 | Worst peak-to-floor ratio error in the same sweep | 0.0080 dB | at most 0.1 dB | `top_sweep` in `make nb-sweep-200` |
@@ -230,7 +230,10 @@ defined. `SYN_BUILD` selects the narrowband (`nb`, the default) or wideband
 `build/syn/aq_top_wb`. Synthesis is not part of `make ci`.
 
 The figures below are from `make synth` and `make synth SYN_BUILD=wb` on the
-full-size designs as committed, before placement, with ideal clocks. Paths
+full-size designs of the RTL before the snapshot read data were registered
+(see Layout), before placement, with ideal clocks. `make synth` has not been
+run since that change, which adds about 340 flip-flops to the capture and the
+replica fetch, counted from the RTL. Paths
 from the reset ports are left out of the setup figures, because placement
 buffers the reset nets. An earlier narrowband run missed 600 MHz by 2,096 ps,
 mostly on the detect lane index, the transform multipliers and the store bank
@@ -257,8 +260,9 @@ Two checks run on the narrowband netlist that `make synth` leaves, with
 behavioral models of the two RAM macros in `syn/models`. Neither is part of
 `make ci`, and both need `FLOW_HOME` and a finished `make synth`. The table
 below gives the last run of each. Every run in it was on the netlist of the
-present RTL, which has 373,164 standard cells and 405 macros in the report
-of `make synth`.
+RTL before the snapshot read registers, which has 373,164 standard cells and
+405 macros in the report of `make synth`. No netlist of the present RTL has
+been made.
 
 | Check | Target | Simulator and cells | Result | Run time | Peak memory |
 | --- | --- | --- | --- | --- | --- |
@@ -312,7 +316,7 @@ therefore has Yosys rewrite the netlist first, in the model folder
    left as instances of the models in `syn/models`.
 
 No cell function is changed, and the Verilog cell models are not used. On
-the netlist of the present RTL the step gives 51,527 flip-flops, one for each
+that netlist the step gives 51,527 flip-flops, one for each
 DFFHQx4 cell of the netlist, and 892,102 assignments, in 189 s of processor
 time and 4.2 GB.
 
@@ -330,9 +334,12 @@ A probe run of `basic` on the netlist of an earlier RTL gave a wrong record
 RTL predates the unsigned index of the spectrum store's shift views, without
 which synthesis leaves the read settings of negative shifts undefined while
 Verilator simulates them as intended. This is the likely cause, but it was
-not confirmed. The present RTL with the ASAP7 RAM wrappers and the macro
-models in place of the behavioral RAMs passed `registers` and `basic` in
-Verilator.
+not confirmed. The RTL of that netlist with the ASAP7 RAM wrappers and the
+macro models in place of the behavioral RAMs passed `registers` and `basic`
+in Verilator. The present RTL, built the same way with the bound checkers
+(the files of `rtl/aq_rtl.f` and `dv/aq_chk.f`, the ASAP7 wrappers, the macro
+models and `AQ_ASAP7` defined, given to `dv/top/run_top_tests.py` through
+`--standin`), passed `registers`, `basic` and `wb_basic`.
 
 ## Layout
 
@@ -379,7 +386,8 @@ partition is a unit through its flat-port shell, possibly at reduced
 parameters, or one of a unit's own sub-modules, which has flat ports and the
 narrowband parameters by default. The counts below come from `make synth`
 with `SYN_FLIST=syn/aq_syn_units.f` and the top and parameters shown, before
-placement and with ideal clocks.
+placement and with ideal clocks. The capture and replica rows are of the RTL
+before the snapshot read registers.
 
 | Unit or sub-module | Top and parameters | Standard cells | Macros | Worst setup slack |
 | --- | --- | --- | --- | --- |
@@ -546,20 +554,32 @@ with estimated parasitics and propagated clocks.
 | Clock latency on the worst skew path, register and macro | 513 ps and 881 ps | 530 ps and 358 ps |
 | End of the run | stopped in the timing repair after global routing, at -964.5 ps with 504 failing endpoints | stopped in detailed routing at 20 % of the first iteration, with no violation and over 8 GB of memory |
 
-The capture fails on its paths from clk registers to output ports. Its 40
+The capture runs failed on paths from clk registers to output ports. Its 40
 macros span most of the 589 um die, so the clock reaches them late, and the
 tree adds six delay buffers ahead of the registers to match. An output port
 leaves about 1,000 ps of the cycle, and on the worst path the clock reaches the
 `read_row` register only after 1,032 ps. The snapshot read path to
 `snap_rdata` then takes about 1,250 ps, through the multiplexer over the 20
 macro rows. Hold repair after clock tree synthesis found 1,035 failing
-endpoints and inserted 3,819 hold buffers. Closing these paths is expected
-to need port budgets that allow for the clock latency of the partition, and
-for `snap_rdata` also a shorter read path, for example a register on the
-snapshot read data. Neither change has been made, and no other macro
-placement of the capture has been run to the end. The snapshot read path is
-also a path of `aq_top`, where the replica's fetch takes the read data, so
-the register is expected to be needed in the full layout as well.
+endpoints and inserted 3,819 hold buffers. No other macro placement of the
+capture has been run to the end.
+
+Since those runs the snapshot read data are registered twice after the
+macros. The row multiplexer is split into groups of four rows ahead of the
+first register and the five groups ahead of the second, and each group has
+its own copy of the row select, so `snap_rdata` leaves from a register and
+no path runs from a macro output to a port of the capture. In `aq_top` the
+replica's fetch takes the read data from that register. A snapshot read now
+returns four clocks after its grant instead of two, and the fetch takes that
+latency from its parameter `SNAP_LATENCY` (Capture and replica units,
+sections 2.5 and 3.1). The first beat of a data transform leaves two clocks
+later, which adds four or five cycles per code per block to the narrowband
+search in `top_speed`, and the records that test writes are the same, word
+for word, as before the change. The capture has not been laid out or
+synthesized again since the change, and the port budgets are unchanged, so
+whether the partition meets setup is not known. The clock latency of its
+registers, 1,032 ps on the worst path against a port budget of about
+1,000 ps, still needs port budgets that allow for it.
 
 The detect lane met setup and hold after clock tree synthesis, with no
 global routing overflow, but its router grew past the memory allowed for
@@ -608,12 +628,24 @@ Each line is a failing test, a missed target or a feature not yet built.
 - Layout covers partitions only (see Layout). `aq_top` has not been laid
   out, so a path between units is timed only before placement, where the
   whole narrowband design has a setup margin of 144.3 ps.
-- The capture partition fails setup at 600 MHz after two layout runs. Its
-  best figure is a worst slack of -964.5 ps at WC (504 failing endpoints,
-  estimated parasitics) in the timing repair after global routing, on paths
-  from clk registers to output ports, where the clock latency to the spread
-  snapshot macros and the read multiplexer to `snap_rdata` exceed the port
-  budget. No RTL or constraint change has been made for it (see Layout).
+- The capture partition failed setup at 600 MHz in two layout runs on the
+  RTL before the snapshot read registers. Its best figure is a worst slack of
+  -964.5 ps at WC (504 failing endpoints, estimated parasitics) in the timing
+  repair after global routing, on paths from clk registers to output ports,
+  where the clock latency to the spread snapshot macros and the read
+  multiplexer to `snap_rdata` exceeded the port budget. The read data are now
+  registered twice after the macros, so that multiplexer no longer reaches a
+  port, but the capture has not been laid out since, and no constraint change
+  has been made for the clock latency of its registers (see Layout).
+- `make synth`, `make gate-reset` and `make gate-top` have not been run on
+  the present RTL. Their figures are of the RTL before the snapshot read
+  registers.
+- Not every entry of `make ci` has run on the present RTL. Lint,
+  elaboration, the shared wrapper tests, `transform_reduced` and the
+  top-level tests of capture, reset, residency, `basic`, `wb_basic` and
+  `speed` have run and pass. The coverage, cover point and mutant figures,
+  `make long` and the detection sweeps are of the RTL before the snapshot
+  read registers.
 - The detect lane layout was stopped in detailed routing when it passed
   8 GB of memory, after meeting setup (+46.7 ps at WC) and hold after clock
   tree synthesis, so it has no routed result. The radix-5 Winograd core,
@@ -637,7 +669,8 @@ Each line is a failing test, a missed target or a feature not yet built.
 - A probe of `basic` on the netlist of an earlier RTL gave a wrong record.
   The likely cause, the store's signed shift index, was fixed before the
   present netlist was made, but it was not confirmed as the cause (see
-  Gate-level simulation). The test passes on the netlist of the present RTL.
+  Gate-level simulation). The test passes on the netlist of the RTL before
+  the snapshot read registers.
 - At gate level the transform monitor is not bound, so the transform SQNR,
   span and schedule checks run on the RTL only.
 - `cover_points` (failing, listed in `dv/known_failures.txt`): 8 cover points
