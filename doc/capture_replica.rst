@@ -163,14 +163,14 @@ is registered before the RAM, and the RAM wrapper ``aq_ram_sp`` is built with
 port is driven from a register. The other RAMs of the design keep
 ``READ_LATENCY`` 1.
 
-On ASAP7 the snapshot maps to 20 rows of two 2,048 x 39 macros. In the
-layout of the capture partition (``make pnr``) the read path through a
-multiplexer over all 20 rows took about 1,250 ps, more than the 1,666 ps
-cycle leaves after the macro's clock-to-output time (218 ps) and the later
-clock of the spread macros. The multiplexer is therefore split over the two
-registers, four rows to a group in the first and the five
-groups in the second, and each group has its own copy of the row select.
-Table 4 gives the stages of a read granted in clock t.
+On ASAP7 the snapshot maps to 20 rows of two 2,048 x 39 macros. In the layout
+of the capture partition (``make pnr``) the read path through a multiplexer
+over all 20 rows took about 1,250 ps, more than the 1,666 ps cycle leaves
+after the macro's clock-to-output time (218 ps) and the later clock of the
+spread macros. The multiplexer is therefore split over the two registers,
+four rows to a group in the first and the five groups in the second, and each
+group has its own copy of the row select. Table 4 gives the stages of a read
+granted in clock t.
 
 .. table:: Table 4. Snapshot read stages on ASAP7
 
@@ -228,17 +228,18 @@ refused for long. ``ready`` rises in the clock after the last beat.
 Each lane has a four-word FIFO (``aq_fifo``) and takes a credit when its read
 is chosen, so a returning word always finds room. The credit comes back when
 the word leaves the FIFO, so the credits bound the words held and in flight
-together, whatever the read latency. One request register serves the
-snapshot port (data) or the chip buffer (code), and lanes are chosen round
-robin. The lane of each read travels down a tag line, which the chip buffer
-taps two clocks after its read and the snapshot ``SNAP_LATENCY`` clocks after
-its grant. ``SNAP_LATENCY`` is a parameter of ``aq_replica_fetch``, and its
+together, whatever the read latency. One request register serves the snapshot
+port (data) or the chip buffer (code), and lanes are chosen round robin. The
+lane of each read travels down a tag line, which the chip buffer taps two
+clocks after its read and the snapshot ``SNAP_LATENCY`` clocks after its
+grant. ``SNAP_LATENCY`` is a parameter of ``aq_replica_fetch``, and its
 default is ``SNAP_READ_LATENCY``. A word chosen in clock t reaches the head
 of its FIFO in clock t + 6 (data) or t + 4 (code). A wideband data command
-needs five reads in eight clocks, a narrowband one five in 32, and no lane uses
-more than one word in eight clocks, so four credits cover the round trip. Every lane reads exactly the words it uses, and
-the last beat drops the words still held, so the FIFOs are empty between
-commands. Snapshot reads stay inside the commanded block.
+needs five reads in eight clocks, a narrowband one five in 32, and no lane
+uses more than one word in eight clocks, so four credits cover the round
+trip. Every lane reads exactly the words it uses, and the last beat drops the
+words still held, so the FIFOs are empty between commands. Snapshot reads
+stay inside the commanded block.
 
 3.2 Code NCO
 ------------
