@@ -66,6 +66,22 @@ module aq_tb_axi_mem
   localparam logic [63:0] ERROR_DATA = 64'hBAD0_BAD0_BAD0_BAD0;
   localparam logic [63:0] UNWRITTEN_DATA = 64'hA5A5_0000_0000_0000;
 
+  typedef enum int {
+    KIND_DESCRIPTOR,
+    KIND_CHIP,
+    KIND_RECORD,
+    KINDS
+  } kind_e;
+
+  typedef enum int {
+    CHANNEL_AR,
+    CHANNEL_R,
+    CHANNEL_AW,
+    CHANNEL_W,
+    CHANNEL_B,
+    CHANNELS
+  } channel_e;
+
   typedef struct {
     logic [31:0]     addr;
     int unsigned     beats;
@@ -119,8 +135,24 @@ module aq_tb_axi_mem
   logic [AXI_ADDR_W-1:0] aw_addr_held;
   logic [7:0] aw_len_held;
   logic w_waiting = 1'b0;
+  logic ar_stalled = 1'b0;
+  logic aw_stalled = 1'b0;
+  logic w_stalled = 1'b0;
   logic [63:0] w_data_held;
   logic w_last_held;
+
+  // Handshakes of each kind and channel, and those the model held back
+  int unsigned handshakes[KINDS][CHANNELS];
+  int unsigned stalled[KINDS][CHANNELS];
+  logic r_withheld = 1'b0;
+  logic b_withheld = 1'b0;
+
+  initial begin
+    foreach (handshakes[k, c]) begin
+      handshakes[k][c] = 0;
+      stalled[k][c] = 0;
+    end
+  end
 
   // ---------------------------------------------------------------------------
   // Outputs, forced low in reset
@@ -159,6 +191,31 @@ module aq_tb_axi_mem
   endfunction
 
   // ---------------------------------------------------------------------------
+  // Stall counts
+  // ---------------------------------------------------------------------------
+  function automatic kind_e read_kind(input logic [31:0] addr);
+    return (addr >= desc_low && addr < desc_high) ? KIND_DESCRIPTOR : KIND_CHIP;
+  endfunction
+
+  function automatic void count(input kind_e kind, input channel_e channel, input logic held);
+    handshakes[kind][channel]++;
+    if (held) stalled[kind][channel]++;
+  endfunction
+
+  // Called by the testbench before it closes the log
+  function automatic void report_stalls();
+    string kind_names[KINDS] = '{"desc", "chip", "record"};
+    string channel_names[CHANNELS] = '{"ar", "r", "aw", "w", "b"};
+    for (int k = 0; k < KINDS; k++) begin
+      for (int c = 0; c < CHANNELS; c++) begin
+        if ((k == KIND_RECORD) == (c >= CHANNEL_AW))
+          $fwrite(log_fd, "STALL %s %s %0d %0d\n", kind_names[k], channel_names[c],
+                  stalled[k][c], handshakes[k][c]);
+      end
+    end
+  endfunction
+
+  // ---------------------------------------------------------------------------
   // Address rules shared by both directions
   // ---------------------------------------------------------------------------
   function automatic void check_request(
@@ -193,6 +250,8 @@ module aq_tb_axi_mem
       ar_waiting = 1'b0;
       aw_waiting = 1'b0;
       w_waiting = 1'b0;
+      r_withheld = 1'b0;
+      b_withheld = 1'b0;
       read_active = 1'b0;
       write_active = 1'b0;
       read_beat = 0;
@@ -206,7 +265,11 @@ module aq_tb_axi_mem
     end else begin
       reset_cycles = 0;
 
-      // Manager holds VALID and payload until accepted
+      // Manager holds VALID and payload until accepted. A handshake after a
+      // clock of waiting met the model's backpressure.
+      ar_stalled = ar_waiting;
+      aw_stalled = aw_waiting;
+      w_stalled  = w_waiting;
       if (ar_waiting && (!arvalid || araddr != ar_addr_held || arlen != ar_len_held))
         fail("AR dropped or changed before ARREADY");
       if (aw_waiting && (!awvalid || awaddr != aw_addr_held || awlen != aw_len_held))
@@ -227,6 +290,7 @@ module aq_tb_axi_mem
       if (arvalid && arready) begin
         read_burst_t burst;
         check_request("AR", arid, araddr, arlen, arsize, arburst, arlock, arcache, arprot);
+        count(read_kind(araddr), CHANNEL_AR, ar_stalled);
         if (outstanding_reads >= MAX_OUTSTANDING_READS)
           fail($sformatf("read at %08x makes %0d outstanding reads", araddr, outstanding_reads + 1
                ));
@@ -250,6 +314,8 @@ module aq_tb_axi_mem
 
       // Read data
       if (rvalid && rready) begin
+        count(read_kind(reads[0].addr), CHANNEL_R, r_withheld);
+        r_withheld = 1'b0;
         reads[0].done++;
         read_beat   = reads[0].done;
         read_active = 1'b1;
@@ -264,7 +330,11 @@ module aq_tb_axi_mem
         end
       end
       if (!(rvalid_q && !rready)) begin
-        if (reads.size() > 0 && cycle >= reads[0].due && !chance(bp_r)) begin
+        if (reads.size() > 0 && cycle >= reads[0].due && chance(bp_r)) begin
+          r_withheld = 1'b1;
+          rvalid_q <= 1'b0;
+          rlast_q  <= 1'b0;
+        end else if (reads.size() > 0 && cycle >= reads[0].due) begin
           logic [31:0] addr;
           longint unsigned key;
           logic [1:0] resp;
@@ -290,6 +360,7 @@ module aq_tb_axi_mem
       if (awvalid && awready) begin
         write_addr_t request;
         check_request("AW", awid, awaddr, awlen, awsize, awburst, awlock, awcache, awprot);
+        count(KIND_RECORD, CHANNEL_AW, aw_stalled);
         request.addr = awaddr;
         request.beats = int'(awlen) + 1;
         request.accepted = cycle;
@@ -300,6 +371,7 @@ module aq_tb_axi_mem
       if (wvalid && wready) begin
         write_beat_t beat;
         if (wstrb != 8'hFF) fail($sformatf("write strobes %02x, expected FF", wstrb));
+        count(KIND_RECORD, CHANNEL_W, w_stalled);
         beat.data = wdata;
         beat.strb = wstrb;
         beat.last = wlast;
@@ -356,10 +428,15 @@ module aq_tb_axi_mem
       if (bvalid && bready) begin
         write_resp_t response;
         response = write_resps.pop_front();
+        count(KIND_RECORD, CHANNEL_B, b_withheld);
+        b_withheld = 1'b0;
         $fwrite(log_fd, "B %0d %08x %0d\n", cycle, response.addr, response.resp);
       end
       if (!(bvalid_q && !bready)) begin
-        if (write_resps.size() > 0 && cycle >= write_resps[0].due && !chance(bp_b)) begin
+        if (write_resps.size() > 0 && cycle >= write_resps[0].due && chance(bp_b)) begin
+          b_withheld = 1'b1;
+          bvalid_q <= 1'b0;
+        end else if (write_resps.size() > 0 && cycle >= write_resps[0].due) begin
           bresp_q  <= write_resps[0].resp;
           bvalid_q <= 1'b1;
         end else begin

@@ -60,6 +60,10 @@ package aq_tb_pkg;
   logic [31:0] watch_high = '0;
   int unsigned watch_hits = '0;
 
+  // Reads in this range are descriptor reads, all others chip reads
+  logic [31:0] desc_low = '0;
+  logic [31:0] desc_high = '0;
+
   // ---------------------------------------------------------------------------
   // Front end
   // ---------------------------------------------------------------------------

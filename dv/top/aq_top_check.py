@@ -269,6 +269,7 @@ class SimLog:
         self.fe_resets = []
         self.concurrent = []
         self.xf_progress = []
+        self.stalls = {}
         self.done = None
         self.unparsed = []
         with open(path, errors="replace") as handle:
@@ -317,6 +318,9 @@ class SimLog:
                                     int(fields[4]), int(fields[5], 16)))
         elif kind == "XF":
             self.xf_progress.append((int(fields[1]), int(fields[2])))
+        elif kind == "STALL" and len(fields) == 5 and fields[3].isdigit() \
+                and fields[4].isdigit():
+            self.stalls[(fields[1], fields[2])] = (int(fields[3]), int(fields[4]))
         elif kind == "DONE":
             self.done = (int(fields[1]), int(fields[2]), int(fields[3]))
         elif kind in ("C", "FESENT", "SPUN", "RSTBEAT", "XFRESET"):

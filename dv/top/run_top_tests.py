@@ -240,6 +240,7 @@ class Host:
         self.desc_size = desc_size
         self.res_size = res_size
         self.segments[-1]["res_size"] = res_size
+        self.cmd("DESCAREA", DESC_RING, DESC_RING + 32 * desc_size)
         self.write(DESC_BASE, DESC_RING)
         self.write(DESC_SIZE, desc_size)
         self.write(RES_BASE, RESULT_RING)
@@ -1612,7 +1613,24 @@ def test_back_to_back(ctx):
         case.check_records(outcome)
         read_count = len(case.log.reads)
         outcome.note("%d read bursts under slow memory" % read_count)
+
+        # Every kind of transfer must have waited on the model's backpressure
+        for kind, channel in STALLED_CHANNELS:
+            count = case.log.stalls.get((kind, channel))
+            if count is None:
+                outcome.fail("memory model gave no stall count for %s %s" % (kind, channel))
+                continue
+            stalled, total = count
+            outcome.figure("stalled_handshakes %s %s %d of %d" % (kind, channel, stalled, total))
+            if stalled == 0:
+                outcome.fail("no %s handshake on %s met backpressure (%d handshakes)" % (
+                    kind, channel.upper(), total))
     return outcome
+
+
+# Transfer kinds and channels of the memory model's stall counts
+STALLED_CHANNELS = [("chip", "ar"), ("chip", "r"), ("desc", "ar"), ("desc", "r"),
+                    ("record", "aw"), ("record", "w"), ("record", "b")]
 
 
 def test_clip_reuse(ctx):

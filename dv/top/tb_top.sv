@@ -711,6 +711,10 @@ module tb_top
           error_ranges[a[2:0]].resp = e[1:0];
           error_ranges[a[2:0]].count = int'(f[31:0]);
         end
+        "DESCAREA": begin
+          desc_low  = 32'(argument(op));
+          desc_high = 32'(argument(op));
+        end
         "WATCH": begin
           watch_low  = 32'(argument(op));
           watch_high = 32'(argument(op));
@@ -943,6 +947,8 @@ module tb_top
     write_latency_max = 2;
     watch_low = '0;
     watch_high = '0;
+    desc_low = '0;
+    desc_high = '0;
     foreach (error_ranges[s]) error_ranges[s].active = 1'b0;
     load_memory({case_dir, "/mem.txt"});
     cmd_fd = $fopen({case_dir, "/cmd.txt"}, "r");
@@ -962,6 +968,7 @@ module tb_top
       fail("the sample expected first after fe_rst_n was never reached");
 
     finished = 1'b1;
+    memory_model.report_stalls();
     $fwrite(log_fd, "DONE %0d %0d %0d\n", cycle, xform_starts, xform_dones);
     $display("TB_DONE errors=%0d cycles=%0d transforms=%0d", errors, cycle, xform_dones);
     $fclose(log_fd);
