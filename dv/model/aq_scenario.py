@@ -75,7 +75,13 @@ def long_code(prn):
     return (a ^ np.roll(b, delay))[:10230]
 
 
+# Code number of the constant chip sequence, every chip +1, whose spectrum is bin 0 alone
+CONSTANT_PRN = 0
+
+
 def code_bits(prn, build):
+    if prn == CONSTANT_PRN:
+        return np.zeros(build.code_length, dtype=np.int64)
     return long_code(prn) if build.wideband else gold_code(prn)
 
 

@@ -785,6 +785,95 @@ def test_stored_after_wrap(base, ctx):
     return outcome
 
 
+# -----------------------------------------------------------------------------
+# Sparse spectra: correlations with no input, and a tie between cells
+# -----------------------------------------------------------------------------
+def zero_input_transforms(base, case):
+    # Finished transforms whose every input beat is zero, from the monitor's dump
+    check = base.check
+    raw = np.fromfile(case.folder / "xf.bin", dtype="<i4")
+    rows = raw[:raw.size - raw.size % 13].reshape(-1, 13)
+    done = set(rows[rows[:, 0] == check.TAG_DONE][:, 1].tolist())
+    inputs = rows[rows[:, 0] == check.TAG_IN]
+    nonzero = set(inputs[np.any(inputs[:, 3:13] != 0, axis=1)][:, 1].tolist())
+    started = set(inputs[:, 1].tolist())
+    return sorted((done & started) - nonzero)
+
+
+def test_sparse_spectra(base, ctx):
+    scenario = base.scenario
+    model = base.model
+    outcome = base.Outcome("sparse_spectra")
+    case = base.new_case(ctx, "sparse_spectra")
+    case.keep_dump = True
+    host = case.host
+    build = case.build
+    n = build.points
+    cell_of_shift = {k: 2 * (k + 10) for k in range(-10, 11)}
+
+    # The constant code has bin 0 alone, so with the even cells wiped off at
+    # 0 Hz the correlation input of even cell k is one data bin, X[k], times
+    # the code bin. A block of period 8 has no bin between -10 and 10 but 0,
+    # and a square wave of 4 cycles per block none but -4 and +4, whose equal
+    # magnitudes tie cells 12 and 28.
+    tone = 4
+    period = np.array([3, 3, 1, 3, -1, 3, 1, 3])
+    square = np.where(np.arange(n) % (n // tone) < n // tone // 2, 3, -3)
+    blocks = [np.tile(period, n // len(period)), square]
+    live = [{0}, {-tone, tone}]
+    labels = ["period of 8 samples", "square wave of %d cycles" % tone]
+
+    host.setup()
+    code = host.code(scenario.CONSTANT_PRN)
+    host.one_shot(np.concatenate(blocks))
+    host.submit([host.descriptor(k, 1, code, centre=build.offset_word)
+                 for k in range(len(blocks))], label=labels)
+    host.wait_records(base.job_budget(build, len(blocks)))
+
+    # The model's grid must have the zero cells and the tie aimed at
+    zero_cells = 0
+    for k, job in enumerate(host.jobs):
+        result = model.search(job.blocks, scenario.code_bits(job.prn, build),
+                              job.desc.centre_freq, job.desc.ratio, build)
+        cells = result.grid.max(axis=1)
+        quiet = [cell_of_shift[shift] for shift in range(-10, 11) if shift not in live[k]]
+        loud = max(cells[quiet]) / result.peak
+        zero_cells += len(quiet)
+        outcome.note("%s: model peak cell %d, even cells without a bin at %.2g of it" % (
+            labels[k], result.peak_cell, loud))
+        if not loud < 1e-12:
+            outcome.fail("scenario: %s gives even cells without a data bin %.2g of the peak"
+                         % (labels[k], loud))
+        if k == 1:
+            pair = [cell_of_shift[-tone], cell_of_shift[tone]]
+            if result.peak_cell not in pair or \
+                    abs(cells[pair[0]] - cells[pair[1]]) > 1e-9 * result.peak:
+                outcome.fail("scenario: model peak in cell %d, cells %d and %d at %.9g and %.9g"
+                             % (result.peak_cell, pair[0], pair[1], cells[pair[0]],
+                                cells[pair[1]]))
+    case.run(outcome)
+    if case.log is None:
+        return outcome
+    case.check_records(outcome)
+    for job in host.jobs:
+        if job.record is not None:
+            outcome.note("%s: record cell %d index %d" % (job.label, job.record.peak_cell,
+                                                          job.record.peak_index))
+
+    # Correlations of the cells without a data bin take an all-zero input
+    dump = case.folder / "xf.bin"
+    if not dump.exists():
+        outcome.fail("no transform dump to look for zero inputs in")
+        return outcome
+    zero = zero_input_transforms(base, case)
+    dump.unlink()
+    outcome.figure("zero_input_correlations nb %d of %d cells without a data bin" % (
+        len(zero), zero_cells))
+    if not zero:
+        outcome.fail("no correlation transform had an all-zero input")
+    return outcome
+
+
 def tests(base):
     return [
         ("abort_states", lambda ctx: test_abort_states(base, ctx), False,
@@ -809,4 +898,6 @@ def tests(base):
          "fe_rst_n in one-shot and stopped capture with a job running"),
         ("stored_after_wrap", lambda ctx: test_stored_after_wrap(base, ctx), False,
          "stored spectra used after their block left the ring"),
+        ("sparse_spectra", lambda ctx: test_sparse_spectra(base, ctx), False,
+         "correlations with an all-zero input, tie between cells"),
     ]
