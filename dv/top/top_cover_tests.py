@@ -786,8 +786,33 @@ def test_stored_after_wrap(base, ctx):
 
 
 # -----------------------------------------------------------------------------
-# Sparse spectra: correlations with no input, and a tie between cells
+# Sparse spectra: correlations with no input, a tie between cells, zero power
 # -----------------------------------------------------------------------------
+# Centre word of the zero-power job. A search over words near 0 Hz found it to
+# leave the carrier table's spurs lowest at the bins of the cells.
+ZERO_POWER_CENTRE = 3279796
+
+# Largest data bin of the cells' range, relative to the largest component of
+# the block's spectrum, that the store must round to zero. It keeps the bin
+# below one LSB of the transform output, where the store drops eight.
+ZERO_BIN_LEVEL = 2.0 ** -19
+
+# One period of the Thue-Morse signs, whose spectrum has a null of third order
+# at 0 Hz, so that its lines leave almost nothing at the bins near 0 Hz
+THUE_MORSE_8 = np.array([1, -1, -1, 1, -1, 1, 1, -1])
+
+
+def table_wipe_off(samples, word, n):
+    # Data lane values of the replica: table index rounded from the phase, and
+    # the quarter-wave table clipped to +-32,767
+    entries = np.arange(1024)
+    cos = np.clip(np.round(32768.0 * np.cos(2.0 * np.pi * entries / 1024)), -32767, 32767)
+    sin = np.clip(np.round(32768.0 * np.sin(2.0 * np.pi * entries / 1024)), -32767, 32767)
+    phase = (np.arange(n, dtype=np.int64) * word + (1 << 21)) % (1 << 32)
+    index = phase >> 22
+    return np.asarray(samples) * (cos[index] - 1j * sin[index])
+
+
 def zero_input_transforms(base, case):
     # Finished transforms whose every input beat is zero, from the monitor's dump
     check = base.check
@@ -811,28 +836,34 @@ def test_sparse_spectra(base, ctx):
     n = build.points
     cell_of_shift = {k: 2 * (k + 10) for k in range(-10, 11)}
 
-    # The constant code has bin 0 alone, so with the even cells wiped off at
-    # 0 Hz the correlation input of even cell k is one data bin, X[k], times
-    # the code bin. A block of period 8 has no bin between -10 and 10 but 0,
-    # and a square wave of 4 cycles per block none but -4 and +4, whose equal
-    # magnitudes tie cells 12 and 28.
+    # The constant code has bin 0 alone, so the correlation input of cell c is
+    # one data bin, X[k_c], times the code bin, and it is zero wherever the
+    # stored data bin is. With the even cells wiped off at 0 Hz, a block of
+    # period 8 has no bin between -10 and 10 but 0, and a square wave of 4
+    # cycles per block none but -4 and +4, whose equal magnitudes tie cells 12
+    # and 28. A Thue-Morse block searched at ZERO_POWER_CENTRE leaves every bin
+    # of both offsets below ZERO_BIN_LEVEL, so every cell has zero power.
     tone = 4
     period = np.array([3, 3, 1, 3, -1, 3, 1, 3])
     square = np.where(np.arange(n) % (n // tone) < n // tone // 2, 3, -3)
-    blocks = [np.tile(period, n // len(period)), square]
-    live = [{0}, {-tone, tone}]
-    labels = ["period of 8 samples", "square wave of %d cycles" % tone]
+    blocks = [np.tile(period, n // len(period)), square, np.tile(3 * THUE_MORSE_8, n // 8)]
+    centres = [build.offset_word, build.offset_word, ZERO_POWER_CENTRE]
+    live = [{0}, {-tone, tone}, None]
+    labels = ["period of 8 samples", "square wave of %d cycles" % tone,
+              "Thue-Morse block, all cells zero"]
 
-    host.setup()
+    host.setup(irq_enable=base.IRQ_ZERO_POWER)
     code = host.code(scenario.CONSTANT_PRN)
     host.one_shot(np.concatenate(blocks))
-    host.submit([host.descriptor(k, 1, code, centre=build.offset_word)
-                 for k in range(len(blocks))], label=labels)
+    host.submit([host.descriptor(k, 1, code, centre=centres[k]) for k in range(len(blocks))],
+                label=labels)
     host.wait_records(base.job_budget(build, len(blocks)))
+    host.read(base.IRQ_STATUS, base.IRQ_ZERO_POWER, base.IRQ_ZERO_POWER)
+    host.cmd("IRQ", 1)
 
     # The model's grid must have the zero cells and the tie aimed at
     zero_cells = 0
-    for k, job in enumerate(host.jobs):
+    for k, job in enumerate(host.jobs[:2]):
         result = model.search(job.blocks, scenario.code_bits(job.prn, build),
                               job.desc.centre_freq, job.desc.ratio, build)
         cells = result.grid.max(axis=1)
@@ -851,14 +882,36 @@ def test_sparse_spectra(base, ctx):
                 outcome.fail("scenario: model peak in cell %d, cells %d and %d at %.9g and %.9g"
                              % (result.peak_cell, pair[0], pair[1], cells[pair[0]],
                                 cells[pair[1]]))
+
+    # Data bins of the zero-power job at both offsets, from the replica's table
+    quiet = host.jobs[2]
+    near = np.r_[0:11, n - 10:n]
+    for sign in (-1, 1):
+        word = model.offset_word(quiet.desc.centre_freq, sign, build)
+        spectrum = np.fft.fft(table_wipe_off(quiet.blocks[0], word, n))
+        largest = max(np.abs(spectrum.real).max(), np.abs(spectrum.imag).max())
+        level = np.abs(spectrum[near]).max() / largest
+        outcome.note("%s: offset %+d bins of the cells at 2^%.1f of the largest component" % (
+            labels[2], sign, np.log2(level)))
+        if not level < ZERO_BIN_LEVEL:
+            outcome.fail("scenario: %s leaves a bin of the cells at 2^%.1f, above 2^%.0f" % (
+                labels[2], np.log2(level), np.log2(ZERO_BIN_LEVEL)))
+    zero_cells += model.CELLS
+
     case.run(outcome)
     if case.log is None:
         return outcome
+
+    # The float64 grid of the zero-power job is not exactly zero, but every
+    # stored data bin the cells read is, so the record has zero power
+    quiet.result = model.SearchResult(np.zeros((model.CELLS, n)), quiet.desc.ratio, build)
+    quiet.expected = model.expected_record(quiet.desc, quiet.seq, quiet.index, quiet.status,
+                                           quiet.result, quiet.saturated)
     case.check_records(outcome)
     for job in host.jobs:
         if job.record is not None:
-            outcome.note("%s: record cell %d index %d" % (job.label, job.record.peak_cell,
-                                                          job.record.peak_index))
+            outcome.note("%s: record cell %d index %d, flags %02x" % (
+                job.label, job.record.peak_cell, job.record.peak_index, job.record.flags))
 
     # Correlations of the cells without a data bin take an all-zero input
     dump = case.folder / "xf.bin"
@@ -899,5 +952,5 @@ def tests(base):
         ("stored_after_wrap", lambda ctx: test_stored_after_wrap(base, ctx), False,
          "stored spectra used after their block left the ring"),
         ("sparse_spectra", lambda ctx: test_sparse_spectra(base, ctx), False,
-         "correlations with an all-zero input, tie between cells"),
+         "correlations with an all-zero input, tie between cells, zero power"),
     ]
