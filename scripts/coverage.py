@@ -113,14 +113,16 @@ def read_exclusions(errors):
         match = re.fullmatch(r"(.+)@(\w+)", parts[1])
         where, kind = match.groups() if match else (parts[1], None)
         entry = SimpleNamespace(number=number, pattern=parts[0], kind=kind, hits=0,
-                                low=None, regex=None)
-        if len(where) > 2 and where.startswith("/") and where.endswith("/"):
+                                low=None, regex=None, label=None)
+        if re.fullmatch(r"cp_\w+", where):
+            entry.label = where
+        elif len(where) > 2 and where.startswith("/") and where.endswith("/"):
             entry.regex = re.compile(where[1:-1])
         elif re.fullmatch(r"\d+(-\d+)?", where):
             low, _, high = where.partition("-")
             entry.low, entry.high = int(low), int(high or low)
         elif where != "all":
-            errors.append("exclusions.txt:%d: '%s' is not all, N, N-M or /regex/"
+            errors.append("exclusions.txt:%d: '%s' is not all, N, N-M, /regex/ or a cp_ label"
                           % (number, where))
             continue
         entries.append(entry)
@@ -134,6 +136,8 @@ def excluded(entries, fields, build=None):
         if not fnmatch.fnmatch(path, entry.pattern):
             continue
         if entry.low is not None and not entry.low <= line <= entry.high:
+            continue
+        if entry.label is not None and fields.get("o") != entry.label:
             continue
         if entry.kind in BUILDS and entry.kind != build:
             continue
