@@ -3,6 +3,8 @@
 # top_wb_cover_tests.py  Wideband top-level tests for the cover points
 # =============================================================================
 
+import numpy as np
+
 import top_cover_tests as cover
 
 
@@ -337,10 +339,43 @@ def test_wb_capture_cover(base, ctx):
     return outcome
 
 
+# -----------------------------------------------------------------------------
+# An all-zero block in a job of two blocks
+# -----------------------------------------------------------------------------
+def test_wb_zero_block(base, ctx):
+    scenario = base.scenario
+    name = "wb_zero_block"
+    outcome = base.Outcome(name)
+    case = base.new_case(ctx, name, True)
+    host = case.host
+    build = case.build
+
+    # The correlations of an all-zero block have no value, so the record must
+    # equal the search of the other block alone
+    sats = base.satellites_basic(build, cn0=50.0)
+    signal = scenario.stream(build, sats, 1, seed=11)
+    zero = scenario.constant_stream(build, 0, 1)
+    host.setup()
+    code = host.code(sats[0].prn)
+    host.one_shot(np.concatenate([zero, signal]))
+    host.submit(host.descriptor(0, 2, code), label="all-zero block, then three satellites")
+    host.wait_records(base.job_budget(build, 2))
+    case.run(outcome)
+    if case.log is None:
+        return outcome
+    case.check_records(outcome)
+    for job in host.jobs:
+        if job.record is not None:
+            outcome.note("%s: record %r" % (job.label, job.record))
+    return outcome
+
+
 def tests(base):
     return [
         ("wb_host_cover", lambda ctx: test_wb_host_cover(base, ctx), False,
          "wideband resets in bursts, ring full, aborts, SLVERR, T = 2, stored reuse"),
         ("wb_capture_cover", lambda ctx: test_wb_capture_cover(base, ctx), False,
          "wideband fe_rst_n in each capture mode, mode changes, gap"),
+        ("wb_zero_block", lambda ctx: test_wb_zero_block(base, ctx), False,
+         "wideband T = 2 with an all-zero block"),
     ]
