@@ -793,8 +793,9 @@ def test_stored_after_wrap(base, ctx):
 ZERO_POWER_CENTRE = 3279796
 
 # Largest data bin of the cells' range, relative to the largest component of
-# the block's spectrum, that the store must round to zero. It keeps the bin
-# below one LSB of the transform output, where the store drops eight.
+# the block's spectrum, that the store must round to zero. The transform
+# output of such a bin is below one LSB, and the store rounds anything below
+# eight LSB to zero.
 ZERO_BIN_LEVEL = 2.0 ** -19
 
 # One period of the Thue-Morse signs, whose spectrum has a null of third order
