@@ -22,7 +22,7 @@ the parts of the testbench.
                            command interpreter
    aq_tb_axi_mem           AXI4 system memory with INCR bursts, random backpressure on every
                            channel, read and write latency, SLVERR and DECERR injection on
-                           address ranges, and the manager's protocol checks
+                           address ranges, the manager's protocol checks and stall counts
    aq_tb_frontend          Plays sample files on ``fe_clk``, with optional gaps in
                            ``fe_valid``, and applies ``fe_rst_n`` with samples still offered,
                            optionally also at the edge that samples ``fe_rst_n`` high
@@ -72,6 +72,14 @@ than it printed.
    One four-beat burst per descriptor        Every AR in the descriptor ring
    Writes only to the result ring            Every W burst
    ========================================  ===================================================
+
+The memory model also counts the handshakes of every channel for three
+kinds of transfer: descriptor reads (the ring given by the test), chip reads
+(every other read) and record writes. A handshake counts as stalled when the
+model's backpressure held it back: an AR, AW or W handshake after a clock
+with READY low, or an R beat or B response that was due and withheld. At the
+end of the run the model writes one ``STALL`` line per kind and channel,
+with the stalled and the total count, into the log.
 
 The register driver randomizes the skew between AW and W, the ready delays on
 B and R, ``wstrb`` and the protection bits, which the register port ignores.
@@ -313,8 +321,9 @@ reach fails that test.
    Zero and constant input   zero_constant,      NB, WB  No detection, ZERO_POWER for all-zero wideband  ZERO_POWER interrupt (wideband)
                              wb_zero_constant            input
    Disparate exponents       disparate           NB      T = 4 with loud and quiet blocks                Record OK
-   Back-to-back jobs         back_to_back        NB      Four queued jobs, different codes, slow memory  Chip reads under backpressure
-                                                         on every channel
+   Back-to-back jobs         back_to_back        NB      Four queued jobs, different codes, slow memory  Stalled chip and descriptor AR and R,
+                                                         on every channel, stall counts of the memory    stalled record AW, W and B handshakes
+                                                         model
    Clipped spectrum reuse    clip_reuse          NB      Both records SATURATED                          A data transform with ``done_sat``
    Descriptor error          desc_error          NB      DESC_ERROR for SLVERR and one DECERR beat       Jobs before and after are OK
    Chip error                code_error          NB      CODE_ERROR, next job OK                         SLVERR on the last chip word
@@ -400,6 +409,12 @@ reach fails that test.
                                                          only while capture runs, window kept while      ``fe_rst_n`` high, continuous to one-shot,
                                                          stopped, DATA_UNAVAILABLE for the same centre   one-shot to continuous and continuous to
                                                          across the gaps, a later job OK                 stop, tags flushed after the gaps
+   Sparse spectra            sparse_spectra      NB      Constant code and blocks with no data bin at    Correlations with an all-zero input, tie
+                                                         most cells, records against the model, and      of cells 12 and 28, ZERO_POWER record
+                                                         the zero-power record where every data bin      and interrupt (narrowband)
+                                                         of the cells is below 2^-19 of the largest
+   All-zero block            wb_zero_block       WB      T = 2 with an all-zero block, record against    Correlations of the zero block with
+                                                         the model (known failure)                       their exponent out of the 8-bit range
    Every transform           every test          NB, WB  SQNR of 50 dB against ``numpy.fft.fft``, span   Code, data and correlation kinds
                                                          within the transform speed, transform
                                                          protocol, code and data inputs within 40 dB of
@@ -418,12 +433,14 @@ are in ``dv/top/top_capture_tests.py``, and ``zero_power`` and
 its own command.
 The tests ``abort_states``, ``wb_abort_states``, ``abort_early``,
 ``axi_errors``, ``wb_axi_errors``, ``reset_first_clock``, ``peak_corners``,
-``wb_peak_corners``, ``capture_changes``, ``fe_reset_modes`` and
-``stored_after_wrap`` are in ``dv/top/top_cover_tests.py``.
-The tests ``wb_host_cover`` and ``wb_capture_cover`` are in
-``dv/top/top_wb_cover_tests.py``. Each runs the wideband versions of several
-of these narrowband tests in one simulation, with the shortest jobs that
-reach their points, because a wideband job takes about four times as long.
+``wb_peak_corners``, ``capture_changes``, ``fe_reset_modes``,
+``stored_after_wrap`` and ``sparse_spectra`` are in
+``dv/top/top_cover_tests.py``.
+The tests ``wb_host_cover``, ``wb_capture_cover`` and ``wb_zero_block`` are in
+``dv/top/top_wb_cover_tests.py``. The first two each run the wideband versions
+of several of these narrowband tests in one simulation, with the shortest
+jobs that reach their points, because a wideband job takes about four times
+as long.
 
 6.1 Scenarios of the cover points
 ---------------------------------
@@ -447,9 +464,8 @@ or abandon, as recorded by the transform monitor, or the test fails.
    Status ABORTED                              abort, abort_states, wb_abort_states, abort_waiting,
                                                wb_host_cover
    Flag DETECT set and clear                   basic, back_to_back, zero_constant
-   Flag SATURATED                              None, see ``clip_reuse`` in section 11
-   Flag ZERO_POWER, zero floor                 zero_power, wb_zero_constant (wideband only, because
-                                               narrowband samples are never zero)
+   Flag SATURATED                              None, excluded (Table 9)
+   Flag ZERO_POWER, zero floor                 sparse_spectra, zero_power, wb_zero_constant
    Abort with no job                           abort, abort_states, wb_abort_states
    Abort in the descriptor and chip fetch      abort_states, wb_abort_states
    Abort in the code and data transforms       abort_early, wb_host_cover
@@ -484,7 +500,9 @@ or abandon, as recorded by the transform monitor, or the test fails.
    the ring
    Peak at index 0 and N - 1                   peak_corners, wb_peak_corners, corners, wb_host_cover
    Peak in cells 0 and 41                      corners, peak_corners, wb_peak_corners
-   Ties broken by cell and by index            peak_corners
+   Ties broken by cell and by index            peak_corners, sparse_spectra
+   Correlation input all zero, 8-point and     sparse_spectra
+   last radix-5 shifts below 0
    Second peak just past the exclusion         peak_corners, wb_peak_corners
    ==========================================  ===========================================================
 
@@ -514,50 +532,73 @@ lasts several clocks adds several hits. Detect results and records are
 counted once each. The narrowband and wideband builds share one checker
 source, and a transform pass kind that exists in one build only is placed
 under a generate on ``N1``. The ZERO_POWER and zero floor points are in both
-builds. Narrowband samples are never zero (section 11), so the ZERO_POWER
-point has no narrowband hit, and its zero floor hits come from aborted jobs
-with no values.
+builds. Narrowband samples are never zero, so a narrowband grid has zero
+power only when every data bin that the cells read is stored as zero, which
+``sparse_spectra`` arranges with the constant code (section 11).
 
-Four points cannot be reached from the ports and are listed in
+Seven points cannot be reached from the ports and are listed in
 ``dv/coverage/exclusions.txt`` with their reasons. Table 9 gives them.
 
 .. table:: Table 9. Excluded cover points
 
-   ==========================  ==================================================================
-   Point                       Reason
-   ==========================  ==================================================================
-   cp_axi_r_backpressure       RREADY is high in every fetch state that expects a beat
-   cp_axi_b_backpressure       BREADY is high from the clock after the AW and last W handshakes
-                               until the response, and a response may not come earlier
-   cp_store_component_clipped  The growth bounds keep every stored component below the clip
-   cp_xf_p16_shift_zero        The radix-5 pass before the 16-point pass leaves its largest
-                               component at 2^14.5 or more, so the 16-point shift is at least 1,
-                               or -14 for an all-zero block
-   ==========================  ==================================================================
+   =============================  ==================================================================
+   Point                          Reason
+   =============================  ==================================================================
+   cp_axi_r_backpressure          RREADY is high in every fetch state that expects a beat
+   cp_axi_b_backpressure          BREADY is high from the clock after the AW and last W handshakes
+                                  until the response, and a response may not come earlier
+   cp_store_component_clipped     The growth bounds keep every stored component below the clip
+   cp_xf_p16_shift_zero           The radix-5 pass before the 16-point pass leaves its largest
+                                  component at 2^14.5 or more, so the 16-point shift is at least 1,
+                                  or -14 for an all-zero block
+   cp_xf_r5_first_shift_negative  The first pass shifts by the source's src_shift, which is 0, 2
+                                  or 3
+   cp_xf_pass_saturated           Only the first pass can clip, and the source scaling keeps it at
+                                  491,529 or less, against the clip at 524,287
+   cp_record_flag_saturated       No transform or stored spectrum clips, src_exp stays in -119 to
+                                  25, a power word is below 2^23, and a correlation with a nonzero
+                                  output ends at an exponent of at most 44
+   =============================  ==================================================================
 
 The stall of the R and B channels by the memory is covered by
-``cp_axi_r_stall`` and ``cp_axi_b_stall`` instead. No transform clips on
-inputs from the ports (see the coverage specification), so
-``cp_xf_pass_saturated`` is reached only by the clip cases of the transform
-testbench (``transform_corners``), which ``make coverage`` also runs. The
-SATURATED flag of a record can still be set by the detector, so
-``cp_record_flag_saturated`` is not excluded.
+``cp_axi_r_stall`` and ``cp_axi_b_stall`` instead. The clip of a pass and a
+negative first-pass shift are reached only by the transform testbench
+(``transform_corners``), which ``make coverage`` also runs. The SATURATED
+flag needs a clip, a source exponent out of range or a saturated detector.
+The coverage specification gives the bounds of the first two. A power word
+is at most 50 x 2^17, because the last pass is radix-5 without twiddles and
+leaves every output below 5 sqrt(2) x 2^16 in magnitude, so 64 blocks sum to
+less than 2^29. A clipped record mantissa needs a transform exponent above
+57, and a correlation with a nonzero output ends at most at 25 + 3 + 16.
+
+One point of a build where it applies is not reached: the 8-point pass with
+shift 0. Its shift is 4 + b - 19, where b is the bit length of the largest
+component that the radix-5 pass before it writes. That pass writes a
+component of at least 2^14.5 after its own shift, so b is at least 15 and
+the shift at least 0, or -15 for an all-zero input. Shift 0 needs b of
+exactly 15, a radix-5 pass whose outputs stay below its largest input
+component after the shift. A single nonzero point per butterfly, which is
+what the sparse correlation inputs of the tests give, leaves b at 16. The
+bounds do not rule out an input that gives 15, so the point is not excluded,
+and ``cover_points`` fails on it.
 
 Table 10 lists every point with the builds in which it applies, its hit
-count in each build and the entries whose simulations hit it, from the
-coverage data of a ``make ci`` run on six cores. In that run ``abort_waiting``
-and ``zero_power`` stopped at start on an argument error of the runner, so
-their hits come from separate runs of the two tests on the same models after
-the fix. A hit count of 0 in a build where the point applies is a point that
-the present tests do not reach, and ``cover_points`` fails on it. The
-README's known issues list those points.
+count in each build and the entries whose simulations hit it. The figures
+come from the coverage data of one run of every ``top_``, ``transform_`` and
+``detect_`` entry of ``dv/testlist.txt`` on two cores, without the entries
+that run on the models without coverage, and ``scripts/cover_table.py``
+writes them into the table. As in ``cover_points``, the data of the known
+failures ``clip_reuse`` and ``wb_zero_block`` is left out. Of the 96 points,
+88 are hit in every build where they apply, 7 are excluded and
+``cp_xf_p8_shift_zero`` has no narrowband hit, so ``cover_points`` fails on
+it.
 
 .. table:: Table 10. Cover points
 
    ============================================  ====================================================  =======  ===========  ===========  ====================================
    Point                                         Event                                                 Build    NB hits      WB hits      Tests with hits
    ============================================  ====================================================  =======  ===========  ===========  ====================================
-   cp_record_status_ok                           Record with status OK                                 NB, WB   70           17           abort, abort_early, abort_states, 36
+   cp_record_status_ok                           Record with status OK                                 NB, WB   71           17           abort, abort_early, abort_states, 36
                                                                                                                                           more
    cp_record_status_desc_error                   Record with DESC_ERROR                                NB, WB   3            2            axi_errors, desc_error,
                                                                                                                                           wb_axi_errors, 1 more
@@ -569,10 +610,11 @@ README's known issues list those points.
                                                                                                                                           fe_overflow, 10 more
    cp_record_status_aborted                      Record with ABORTED                                   NB, WB   5            4            abort, abort_early, abort_states, 3
                                                                                                                                           more
-   cp_record_flag_detect                         Record with DETECT                                    NB, WB   49           12           abort, abort_early, abort_states, 29
+   cp_record_flag_detect                         Record with DETECT                                    NB, WB   50           12           abort, abort_early, abort_states, 30
                                                                                                                                           more
    cp_record_flag_saturated                      Record with SATURATED                                 NB, WB   0            0            None
-   cp_record_flag_zero_power                     Record with ZERO_POWER                                NB, WB   0            2            wb_zero_constant, zero_power
+   cp_record_flag_zero_power                     Record with ZERO_POWER                                NB, WB   1            2            sparse_spectra, wb_zero_constant,
+                                                                                                                                          zero_power
    cp_seq_abort_in_descriptor_wait               Abort while no job runs and no chip read is open      NB, WB   9            9            abort, abort_states, registers, 3
                                                                                                                                           more
    cp_seq_abort_in_chip_fetch                    Abort while no job runs and a chip read is open       NB, WB   2            2            abort_states, wb_abort_states
@@ -586,7 +628,7 @@ README's known issues list those points.
                                                                                                                                           more
    cp_seq_abort_dropped                          ABORT_DROPPED event                                   NB, WB   16           15           abort, abort_states, registers, 3
                                                                                                                                           more
-   cp_host_queue_full_with_job_running           Descriptor queue holds two jobs while a job runs      NB, WB   5,043,334    1,359,451    abort, abort_states, axi_errors, 14
+   cp_host_queue_full_with_job_running           Descriptor queue holds two jobs while a job runs      NB, WB   5,283,066    1,359,451    abort, abort_states, axi_errors, 15
                                                                                                                                           more
    cp_host_result_ring_full                      Record waits for result ring space                    NB, WB   2,045,673    10,048       ring_full, wb_host_cover
    cp_host_record_error_then_resume              RESUME while halted after a record write error        NB, WB   3            2            axi_errors, record_error,
@@ -606,19 +648,19 @@ README's known issues list those points.
                                                                                                                                           wb_host_cover
    cp_axi_r_backpressure                         RVALID held with RREADY low                           NB, WB   0            0            None
    cp_axi_b_backpressure                         BVALID held with BREADY low                           NB, WB   0            0            None
-   cp_axi_r_stall                                RREADY high with no beat from the memory              NB, WB   7,032        3,386        abort, abort_early, abort_states, 40
+   cp_axi_r_stall                                RREADY high with no beat from the memory              NB, WB   7,038        3,386        abort, abort_early, abort_states, 40
                                                                                                                                           more
-   cp_axi_b_stall                                BREADY high with no response from the memory          NB, WB   4,464        396          abort, abort_early, abort_states, 40
+   cp_axi_b_stall                                BREADY high with no response from the memory          NB, WB   4,466        396          abort, abort_early, abort_states, 40
                                                                                                                                           more
    cp_axil_aw_backpressure                       Register AWVALID with AWREADY low                     NB, WB   198          97           abort, abort_early, abort_states, 42
                                                                                                                                           more
-   cp_axil_w_backpressure                        Register WVALID with WREADY low                       NB, WB   181          83           abort, abort_early, abort_states, 42
+   cp_axil_w_backpressure                        Register WVALID with WREADY low                       NB, WB   177          83           abort, abort_early, abort_states, 42
                                                                                                                                           more
-   cp_axil_b_backpressure                        Register BVALID with BREADY low                       NB, WB   629          306          abort, abort_early, abort_states, 42
+   cp_axil_b_backpressure                        Register BVALID with BREADY low                       NB, WB   626          306          abort, abort_early, abort_states, 42
                                                                                                                                           more
    cp_axil_ar_backpressure                       Register ARVALID with ARREADY low                     NB, WB   5            5            registers, reset_first_clock,
                                                                                                                                           wb_host_cover, 1 more
-   cp_axil_r_backpressure                        Register RVALID with RREADY low                       NB, WB   494          233          abort, abort_early, abort_states, 42
+   cp_axil_r_backpressure                        Register RVALID with RREADY low                       NB, WB   496          233          abort, abort_early, abort_states, 42
                                                                                                                                           more
    cp_axil_request_first_cycle_after_reset       Register request in the first clock after rst_n       NB, WB   1            1            reset_first_clock, wb_host_cover
    cp_fe_sample_first_cycle_after_fe_reset       fe_valid in the first fe_clk after fe_rst_n           NB, WB   2            3            fe_reset_modes, wb_capture_cover
@@ -631,7 +673,7 @@ README's known issues list those points.
                                                                                                                                           more
    cp_capture_mode_continuous                    Continuous capture                                    NB, WB   17,642,955   5,082,420    abort_waiting, capture_changes,
                                                                                                                                           capture_modes, 12 more
-   cp_capture_mode_one_shot                      One-shot capture                                      NB, WB   4,163,054    741,095      abort, abort_early, abort_states, 27
+   cp_capture_mode_one_shot                      One-shot capture                                      NB, WB   4,176,034    741,095      abort, abort_early, abort_states, 27
                                                                                                                                           more
    cp_capture_stop_to_continuous                 Stop to continuous                                    NB, WB   12           4            abort_waiting, capture_changes,
                                                                                                                                           capture_modes, 12 more
@@ -651,36 +693,36 @@ README's known issues list those points.
                                                                                                                                           reset_frontend, 2 more
    cp_seq_gap_then_tag_invalidation              Tag flush after a gap with a valid tag                NB, WB   8            1            capture_modes, data_unavailable,
                                                                                                                                           fe_reset_modes, 5 more
-   cp_seq_job_on_oldest_epoch                    Search starts at OLDEST_EPOCH                         NB, WB   45           11           abort, abort_early, abort_states, 32
+   cp_seq_job_on_oldest_epoch                    Search starts at OLDEST_EPOCH                         NB, WB   44           11           abort, abort_early, abort_states, 32
                                                                                                                                           more
    cp_seq_refill_group_of_slots                  Group of S blocks, offsets not kept together          NB, WB   12           84           speed, wb_schedule
    cp_seq_refill_group_of_half_slots             Group of S/2 blocks with both offsets kept            NB, WB   12           42           speed, wb_host_cover
-   cp_seq_tag_hit                                Slot tag hit                                          NB, WB   699          932          abort, abort_early, abort_states, 36
+   cp_seq_tag_hit                                Slot tag hit                                          NB, WB   700          932          abort, abort_early, abort_states, 36
                                                                                                                                           more
-   cp_seq_tag_miss                               Slot tag miss                                         NB, WB   352          148          abort, abort_early, abort_states, 37
+   cp_seq_tag_miss                               Slot tag miss                                         NB, WB   358          148          abort, abort_early, abort_states, 37
                                                                                                                                           more
    cp_seq_spectrum_reused_after_block_left_ring  Search starts on a block older than OLDEST_EPOCH      NB, WB   1            1            stored_after_wrap, wb_host_cover
-   cp_xf_r5_first_shift_positive                 First radix-5 pass, shift above 0                     NB, WB   6,411        1,179        abort, abort_early, abort_states, 42
+   cp_xf_r5_first_shift_positive                 First radix-5 pass, shift above 0                     NB, WB   6,453        1,179        abort, abort_early, abort_states, 42
                                                                                                                                           more
-   cp_xf_r5_first_shift_zero                     First radix-5 pass, shift 0                           NB, WB   322          20           abort, abort_early, abort_states, 37
+   cp_xf_r5_first_shift_zero                     First radix-5 pass, shift 0                           NB, WB   327          20           abort, abort_early, abort_states, 37
                                                                                                                                           more
    cp_xf_r5_first_shift_negative                 First radix-5 pass, shift below 0                     NB, WB   0            0            transform_corners
-   cp_xf_r5_mid_shift_positive                   Middle radix-5 pass, shift above 0                    NB, WB   927          1,254        abort, abort_early, abort_states, 42
+   cp_xf_r5_mid_shift_positive                   Middle radix-5 pass, shift above 0                    NB, WB   937          1,254        abort, abort_early, abort_states, 42
                                                                                                                                           more
    cp_xf_r5_mid_shift_zero                       Middle radix-5 pass, shift 0                          NB, WB   5,825        14           abort, abort_early, abort_states, 31
                                                                                                                                           more
-   cp_xf_r5_mid_shift_negative                   Middle radix-5 pass, shift below 0                    NB, WB   6,714        1,130        abort, abort_early, abort_states, 37
+   cp_xf_r5_mid_shift_negative                   Middle radix-5 pass, shift below 0                    NB, WB   6,798        1,130        abort, abort_early, abort_states, 37
                                                                                                                                           more
-   cp_xf_r5_last_shift_positive                  Last radix-5 pass, shift above 0                      NB, WB   6,422        1,036        abort, abort_early, abort_states, 42
+   cp_xf_r5_last_shift_positive                  Last radix-5 pass, shift above 0                      NB, WB   6,412        1,036        abort, abort_early, abort_states, 42
                                                                                                                                           more
-   cp_xf_r5_last_shift_zero                      Last radix-5 pass, shift 0                            NB, WB   311          75           abort_early, capture_changes,
-                                                                                                                                          clip_reuse, 11 more
-   cp_xf_r5_last_shift_negative                  Last radix-5 pass, shift below 0                      NB, WB   0            88           transform_corners, wb_zero_constant,
-                                                                                                                                          zero_power
-   cp_xf_p8_shift_positive                       8-point pass, shift above 0                           NB       6,733        -            abort, abort_early, abort_states, 31
+   cp_xf_r5_last_shift_zero                      Last radix-5 pass, shift 0                            NB, WB   287          75           abort_early, capture_changes,
+                                                                                                                                          corners, 11 more
+   cp_xf_r5_last_shift_negative                  Last radix-5 pass, shift below 0                      NB, WB   81           88           sparse_spectra, transform_corners,
+                                                                                                                                          wb_zero_constant, 1 more
+   cp_xf_p8_shift_positive                       8-point pass, shift above 0                           NB       6,699        -            abort, abort_early, abort_states, 31
                                                                                                                                           more
    cp_xf_p8_shift_zero                           8-point pass, shift 0                                 NB       0            -            None
-   cp_xf_p8_shift_negative                       8-point pass, shift below 0                           NB       0            -            transform_corners
+   cp_xf_p8_shift_negative                       8-point pass, shift below 0                           NB       81           -            sparse_spectra, transform_corners
    cp_xf_p16_shift_positive                      16-point pass, shift above 0                          WB       -            1,111        transform_reduced, transform_reset,
                                                                                                                                           transform_sqnr_20000, 10 more
    cp_xf_p16_shift_zero                          16-point pass, shift 0                                WB       -            0            None
@@ -692,26 +734,26 @@ README's known issues list those points.
                                                                                                                                           transform_sqnr_20000, 10 more
    cp_xf_pass_saturated                          A pass clips                                          NB, WB   0            0            transform_corners
    cp_store_component_clipped                    Stored component clips                                NB, WB   0            0            None
-   cp_detect_peak_index_first                    Peak at sample index 0                                NB, WB   2            1            corners, detect_nb_200,
-                                                                                                                                          detect_wb_800, 2 more
+   cp_detect_peak_index_first                    Peak at sample index 0                                NB, WB   4            1            corners, detect_nb_200,
+                                                                                                                                          detect_wb_800, 3 more
    cp_detect_peak_index_last                     Peak at sample index N - 1                            NB, WB   1            1            corners, detect_nb_200,
                                                                                                                                           detect_nb_5000, 3 more
    cp_detect_peak_cell_first                     Peak in cell 0                                        NB, WB   2            2            corners, detect_nb_200,
                                                                                                                                           detect_wb_800, 3 more
    cp_detect_peak_cell_last                      Peak in cell 41                                       NB, WB   4            1            corners, peak_corners,
                                                                                                                                           wb_peak_corners, 1 more
-   cp_detect_peak_tie_broken_by_index            Equal largest values in one cell                      NB, WB   147          42           clip_reuse, detect_nb_200,
-                                                                                                                                          detect_wb_800, 3 more
-   cp_detect_peak_tie_broken_by_cell             Cell peak equal to the job best of another cell       NB, WB   0            1            detect_nb_200, detect_wb_800,
-                                                                                                                                          wb_zero_constant
-   cp_detect_second_peak_outside_exclusion       Second peak at distance E + 1                         NB, WB   2            1            clip_reuse, detect_nb_200,
-                                                                                                                                          detect_nb_5000, 4 more
-   cp_detect_detection_set                       Result with detection                                 NB, WB   51           13           abort, abort_early, abort_states, 33
+   cp_detect_peak_tie_broken_by_index            Equal largest values in one cell                      NB, WB   150          42           detect_nb_200, detect_wb_800,
+                                                                                                                                          peak_corners, 3 more
+   cp_detect_peak_tie_broken_by_cell             Cell peak equal to the job best of another cell       NB, WB   1            1            detect_nb_200, detect_wb_800,
+                                                                                                                                          sparse_spectra, 1 more
+   cp_detect_second_peak_outside_exclusion       Second peak at distance E + 1                         NB, WB   3            1            detect_nb_200, detect_nb_5000,
+                                                                                                                                          detect_wb_20000, 4 more
+   cp_detect_detection_set                       Result with detection                                 NB, WB   52           13           abort, abort_early, abort_states, 34
                                                                                                                                           more
    cp_detect_detection_clear                     Result without detection                              NB, WB   23           7            abort, abort_early, back_to_back, 12
                                                                                                                                           more
-   cp_detect_zero_floor                          Result with a zero floor                              NB, WB   2            4            abort_early, detect_nb_200,
-                                                                                                                                          detect_wb_800, 3 more
+   cp_detect_zero_floor                          Result with a zero floor                              NB, WB   3            4            abort_early, detect_nb_200,
+                                                                                                                                          detect_wb_800, 4 more
    ============================================  ====================================================  =======  ===========  ===========  ====================================
 
 8. Figures
@@ -887,5 +929,10 @@ leaves a choice. They are avoided by the stimulus where possible.
   of reach is given in the store specification, and the saturation bits of
   the store are tested at its own ports by ``store_saturation``.
 * Constant input gives a nonzero grid, so its record has no ZERO_POWER flag.
-  Only all-zero wideband input gives ZERO_POWER, because narrowband samples
-  are never zero.
+  The float64 grid is zero only for all-zero wideband input, because
+  narrowband samples are never zero. The engine's grid is also zero when
+  every data bin that the cells read rounds to zero in the spectrum store
+  and the code spectrum is zero elsewhere. ``sparse_spectra`` expects
+  ZERO_POWER for a narrowband block whose data bins at both offsets lie below
+  2^-19 of the largest component. The transform output of such a bin is
+  below one LSB, and the store rounds anything below eight LSB to zero.
