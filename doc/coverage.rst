@@ -79,14 +79,15 @@ gives no summary.
 =============
 
 Exclusions are listed in ``dv/coverage/exclusions.txt``, one a line, with the
-file, the lines (a number, a range or a regular expression on the source
-line) and the reason. A suffix such as ``@else`` or ``@cond_then`` on the
-lines keeps only the points of that kind, so that the other arm of the same
-line stays in the figures. An entry on a checker file names an RTL cover
-point by the line of its ``cover property`` statement. Checkers are not in
-the design list, so the line and branch figures do not apply these entries
-and do not require them to exclude anything. The suffix ``@nb`` or ``@wb``
-limits an exclusion of a cover point to the cover point list of that build.
+file, the lines (a number, a range, a regular expression on the source line,
+or the ``cp_`` label of a cover point) and the reason. A suffix such as
+``@else`` or ``@cond_then`` on the lines keeps only the points of that kind,
+so that the other arm of the same line stays in the figures. An entry on a
+checker file names an RTL cover point by its label or by the line of its
+``cover property`` statement. Checkers are not in the design list, so the line
+and branch figures do not apply these entries and do not require them to
+exclude anything. The suffix ``@nb`` or ``@wb`` limits an exclusion of a cover
+point to the cover point list of that build.
 Table 2 groups the line and branch exclusions.
 
 .. table:: Table 2. Exclusions
@@ -133,8 +134,17 @@ The store exclusions follow from the growth bounds of the transform, the
 source scaling of the replica and the range of the samples, so no input on
 the ports reaches them. For the same reason no data, code or correlation
 transform clips in its first pass (the largest first-pass output is 491,529
-against a clip at 524,287), and the SATURATED flag of a record can only be
-set by the detector.
+against a clip at 524,287), and no pass after the first can clip.
+
+The same bounds exclude three cover points. The first pass shifts by the
+source's src_shift, which is 0, 2 or 3, never negative. The SATURATED flag of
+a record needs a clip, a source exponent out of range or a saturated
+detector. Stored exponents lie in -88 to 7 for data (the all-zero wideband
+block gives the lowest) and in -15 to 4 for code, whose input is never zero,
+and pair tops in 0 to 30, so src_exp lies in -119 to 25. The detector
+saturates on an accumulator sum of 2^30 - 1 or a transform exponent above
+57, while a power word is at most 50 x 2^17 and a correlation with a nonzero
+output ends at an exponent of at most 44.
 
 4. Coverage figures
 ===================
@@ -228,6 +238,8 @@ Table 5 gives the commands.
                                                    ``coverage``)
    ``scripts/coverage.py points``                  The cover point lists alone (entry
                                                    ``cover_points``)
+   ``scripts/cover_table.py``                      Table 10 of the top-level verification
+                                                   document, rewritten from the same data
    ``make formal``                                 The proofs of ``dv/formal/sequencer`` and
                                                    ``dv/formal/transform``
    ==============================================  ==============================================

@@ -11,7 +11,9 @@ power-of-two Winograd passes in block floating point.
 ## Status
 
 This revision has every feature listed under Features and specified in
-`doc/interface.rst`, in both builds, and no known data corruption or hang.
+`doc/interface.rst`, in both builds, and no known hang. One known data error
+remains: a wideband job of two blocks in which one block is all zero gives
+a ZERO_POWER record (`top_wb_zero_block`, see Known issues).
 It is not a release. A release also needs a passing `make pnr` on every
 unit, whole or through partitions that together hold all of its logic, and
 the layout does not yet have that: some partitions fail or have no routed
@@ -21,11 +23,11 @@ target that measured it.
 
 | Area | Figure | Make target |
 | --- | --- | --- |
-| Tests | every entry of `make ci` passes, apart from `top_clip_reuse` and `cover_points`, which are known failures | `make ci` |
+| Tests | every entry of `make ci` passes, apart from `top_clip_reuse`, `top_wb_zero_block` and `cover_points`, which are known failures | `make ci`, its top-level, transform and detect entries rerun after the last change (see Build and test) |
 | Transform | 88.75 dB and 86.74 dB SQNR, 5,374 and 26,150 cycles, at 5,000 and 20,000 points | `make ci` |
 | Search time, narrowband | 240,311 to 265,102 cycles per code per block for T = 1 to 64 | `make ci`, `make long` |
 | Detection, 200 scenarios at 40 dB-Hz | 99.50 % in both builds | `make nb-sweep-200`, `make wb-sweep-200` |
-| Coverage | 98.8 % of lines, 98.7 % of branches, 84 of 96 cover points hit and 4 excluded | `make ci` |
+| Coverage | 98.8 % of lines, 98.7 % of branches, 88 of 96 cover points hit and 7 excluded | entries `coverage` and `cover_points` of `make ci` |
 | Mutants | 30 of 30 killed | `make mutants` |
 | Synthesis at 600 MHz, before placement | +144.3 ps (narrowband) and +129.6 ps (wideband) worst setup slack | `make synth`, `make synth SYN_BUILD=wb` |
 | Layout at 600 MHz | 9 of the 13 partitions pass, the capture fails setup by up to 964.5 ps, the detect lane was stopped in routing, and 2 were not run (see Known issues) | `make pnr` |
@@ -150,6 +152,16 @@ it has since moved to the head of the list. The same suite before the
 narrowband sweep left `make ci` took 96 minutes (5,752 s, 11,217 s of
 processor time) on two cores.
 
+These timings predate the entries `top_sparse_spectra` (about 65 s of
+processor time) and `top_wb_zero_block` (about 160 s) and the stall counts
+of the memory model. After those changes every `top_`, `transform_` and
+`detect_` entry of `make test` but the sweeps and the runs on the models
+without coverage was run again with `dv/run_tests.py -j 2` on a shared
+machine, in 3,727 s with 7,228 s of processor time. All passed apart from
+the three known failures, and `coverage` and `cover_points` gave the
+coverage figures above. The lint, elaboration, proof and wrapper entries
+were not run again.
+
 `make -j3 wb-sweep-200` runs the wideband sweep over the 200 trials of the
 requirement. The trials are drawn in five groups of 40, and the first group
 is exactly the 40 trials of the test `wb_sweep`. The target runs 20
@@ -200,7 +212,7 @@ measured it.
 | Ordered, exactly-once job records (job intake unit, abstract neighbours) | proved, k-induction | proof | `formal_sequencer` |
 | Line and branch coverage of the RTL, whole design | 98.8 % and 98.7 % | 90 % | `coverage` |
 | Lowest unit coverage (host lines, store branches) | 96.9 % and 96.6 % | 90 % | `coverage` |
-| Cover points of the test plan hit in every build where they apply | 84 of 96, 4 excluded as unreachable, 8 not hit (known issues) | every point | `cover_points` |
+| Cover points of the test plan hit in every build where they apply | 88 of 96, 7 excluded as unreachable, 1 not hit (known issues) | every point | `cover_points` |
 | Mutants killed, 30 rows over every unit, half in control logic | 30 of 30, none waived | every row killed or waived, at most two waived | `make mutants` |
 
 The narrowband sweep misses one of 200 trials (PRN 30 of snapshot 3011, where
@@ -592,11 +604,20 @@ Each line is a failing test, a missed target or a feature not yet built.
 - The top-level tests do not check the tie-break rule of the peak search.
   `peak_corners` builds ties by cell and by index, but a record may name any
   grid position within 0.02 dB of the model's peak, because the engine's own
-  rounding decides between tied values. The detect testbench compares its
-  tie jobs with its bit-exact reference.
-- `back_to_back` sets backpressure on every channel for its chip reads but
-  does not check that a chip read met it, and only prints the number of read
-  bursts.
+  rounding decides between tied values. `sparse_spectra` builds a tie of
+  cells 12 and 28 that the engine also computes as a tie, and reaches the
+  cover point, but it does not require the lower cell either. The detect
+  testbench compares its tie jobs with its bit-exact reference.
+- `top_wb_zero_block` (failing, listed in `dv/known_failures.txt`): a
+  wideband job of two blocks, one of them all zero, gives a ZERO_POWER
+  record instead of the search of the other block. The transform monitor
+  shows the correlations of the zero block taking in_exp -95 and ending with
+  out_exp 85, which is -171 wrapped in the 8-bit exponent. The transform
+  document gives no flag for that wrap, and detect then aligns the other
+  block's powers to the far larger exponent and drops them. By the exponent
+  bounds a narrowband correlation with an all-zero input ends no lower than
+  -104, so the narrowband build should not meet the wrap, but no test checks
+  a narrowband job of several blocks with such correlations.
 - The transform checker names a transform by matching its input with the
   case's code replicas and wiped blocks and takes every other transform for
   a correlation, whose input is not compared with the model. A code or data
@@ -640,21 +661,23 @@ Each line is a failing test, a missed target or a feature not yet built.
   Gate-level simulation). The test passes on the netlist of the present RTL.
 - At gate level the transform monitor is not bound, so the transform SQNR,
   span and schedule checks run on the RTL only.
-- `cover_points` (failing, listed in `dv/known_failures.txt`): 8 cover points
-  have no hit in a build where they apply, 3 point and build pairs in the
-  wideband build and 8 in the narrowband build. The narrowband build has no
-  tie broken by cell, no ZERO_POWER record (narrowband samples are never zero)
-  and no 8-point pass with a zero or negative shift. Neither build has a
-  radix-5 first pass with a negative shift, a narrowband last radix-5 pass
-  with a negative shift, a record with SATURATED, or a saturating pass (the
-  specification's bounds keep every pass below the clip). The wideband
-  16-point pass with shift 0 is excluded as unreachable: the radix-5 pass
-  before it is shifted so that its largest output component is at least
-  2^14.5, so the block floating point rule of the transform document
-  (section 6) gives the 16-point pass a shift of 1 or more, and an all-zero
-  block gives -14.
-  The other wideband points of the test plan are reached by `wb_host_cover`
-  and `wb_capture_cover`.
+- `cover_points` (failing, listed in `dv/known_failures.txt`): the
+  narrowband 8-point pass with shift 0 (`cp_xf_p8_shift_zero`) has no hit.
+  Its shift is 4 + b - 19, where b is the bit length of the largest component
+  written by the radix-5 pass before it, which writes one of at least 2^14.5,
+  so the shift is 0 only when b is exactly 15. That needs a radix-5 pass that
+  does not grow its largest component, and no input from the ports has been
+  found that gives it. The bounds of the specification do not rule it out, so
+  the point is not excluded. Seven points are excluded as unreachable, with
+  the reasons in `dv/coverage/exclusions.txt`: the stall of R and B by the
+  manager, a clipped stored component, the wideband 16-point pass with shift
+  0, a negative shift of the first radix-5 pass (the sources give 0, 2 or 3),
+  a clipping pass and a record with SATURATED (the bounds keep every pass,
+  exponent and power word in range). `sparse_spectra` reaches the narrowband
+  tie by cell, ZERO_POWER record and 8-point and last radix-5 passes with
+  negative shifts, through the constant code and blocks whose data bins at
+  most cells are zero. The other wideband points of the test plan are reached
+  by `wb_host_cover` and `wb_capture_cover`.
 - The narrowband detection sweep (`top_sweep.1` to `top_sweep.4` and
   `top_sweep`, about 2,300 s of processor time) is not part of `make ci`,
   which would otherwise not finish well inside its time on two cores.
