@@ -80,6 +80,6 @@ export SKIP_CTS_REPAIR_TIMING = 1
 export POST_CTS_TCL           = $(SYN_HOME)/cts_io_latency.tcl
 
 # Hold is repaired on estimated parasitics, and the extracted ones of the
-# routed layout came out up to 11 ps worse on output ports, so the repair
-# aims 30 ps past zero
-export HOLD_SLACK_MARGIN = 30
+# routed layout came out up to 31 ps worse on output ports, so the repair
+# aims 60 ps past zero
+export HOLD_SLACK_MARGIN = 60
