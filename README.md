@@ -482,6 +482,29 @@ registers. Each override names its reason in
 transform is timed only by `make synth` on `aq_top`, before placement,
 because `aq_top` has no layout.
 
+The budgets count from the clock edge at the neighbours' registers, which
+sit behind a clock tree as deep as the partition's own. The engine-domain
+ports are therefore timed against a virtual clock `clk_io` with the period
+of `clk`. While clocks are ideal its latency is zero. After clock tree
+synthesis the hook `syn/cts_io_latency.tcl` sets its source latency to the
+median insertion delay of the partition's clock pins, the latest arrival
+over both corners for setup and the earliest for hold, and then runs the
+timing repair that the flow would otherwise have run before the latency
+was known (`SKIP_CTS_REPAIR_TIMING`). The flow log prints the latency as
+`io latency:`. Without it, an output of a partition whose clock arrives
+500 ps late would keep only 500 ps of its 1,000 ps budget. The minimum
+delays stay as they were, so every output must now also hold 50 ps past
+the receiver's clock at the same latency, which costs hold buffers on
+outputs driven straight from a register. The period of `clk` is unchanged.
+Hold is repaired with a margin of 60 ps (`HOLD_SLACK_MARGIN`), because
+the extracted parasitics after routing took up to 31 ps from output paths
+that the repair had left at +30 ps on its estimates.
+
+The partitions laid out before this change (sequencer, host, detect
+result, top-K list, twiddle multiplier, eight-point kernel, carrier lane and
+store product lane) were timed from the ideal edge with no such latency,
+and their figures below are of those runs. They have not been rerun.
+
 ### Results
 
 The figures below are printed by `make pnr` for each partition whose run has
