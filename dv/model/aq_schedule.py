@@ -65,6 +65,18 @@ class SlotTags:
         return order
 
 
+def correlation_order(blocks, build):
+    """(cell, accumulator slot, block) of every correlation transform of a job, in issue order."""
+    order = []
+    for offset in range(len(OFFSET_SIGNS)):
+        for cell_set in range(cell_sets(build)):
+            for group in groups_of(blocks, build):
+                for slot in range(build.cells_per_set):
+                    cell = 2 * (build.cells_per_set * cell_set + slot) + offset
+                    order += [(cell, slot, block) for block in group]
+    return order
+
+
 def data_count(order):
     return sum(1 for kind, _ in order if kind == DATA)
 

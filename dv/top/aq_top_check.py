@@ -29,6 +29,11 @@ TAG_OUT = 0x58460003
 TAG_DONE = 0x58460004
 TAG_ABANDON = 0x58460005
 
+# A stored spectrum component clips from this value, and a stored exponent above 127 is held
+STORE_CLIP = (1 << 19) - 8
+STORE_EXP_OFFSET = 4
+EXP_MAX = 127
+
 
 def sqnr_db(expected, seen):
     signal = float(np.sum(np.abs(expected) ** 2))
@@ -115,6 +120,18 @@ def _cycle(low, high):
     return (int(low) & 0xFFFFFFFF) | ((int(high) & 0xFFFFFFFF) << 32)
 
 
+class Finished:
+    # What the exact detect check needs of one finished transform
+    def __init__(self, kind, label, start, in_exp, out_exp, done_sat, store_sat):
+        self.kind = kind
+        self.label = label
+        self.start = start
+        self.in_exp = in_exp
+        self.out_exp = out_exp
+        self.done_sat = done_sat
+        self.store_sat = store_sat
+
+
 class TransformReport:
     def __init__(self):
         self.count = 0
@@ -129,11 +146,16 @@ class TransformReport:
         self.spans = {}
         self.sequence = []
         self.timeline = []
+        self.finished = {}
+        self.outputs = {}
 
     def windows(self, kind):
         # Start and end cycles of the finished or abandoned transforms of one kind
         return [(start, end) for _, start, end, found in self.timeline
                 if found == kind and end is not None]
+
+    def release_outputs(self):
+        self.outputs = None
 
     def summary(self):
         parts = []
@@ -204,6 +226,17 @@ def check_transforms(path, candidates):
             report.spans[kind] = max(report.spans.get(kind, 0), span)
         report.sequence.append((seq, kind, label))
         found[seq] = kind
+
+        # Detect takes the exponent of the first output beat
+        first_exp = int(done[8])
+        if kind == "correlation":
+            report.outputs[seq] = (spectrum.real.astype(np.int32), spectrum.imag.astype(np.int32))
+            store_sat = False
+        else:
+            store_sat = bool(done[5]) or first_exp + STORE_EXP_OFFSET > EXP_MAX \
+                or int(out_rows[:, 3:13].max()) >= STORE_CLIP
+        report.finished[seq] = Finished(kind, label, _cycle(start[2], start[3]), in_exp,
+                                        first_exp, bool(done[5]), store_sat)
         if done[5]:
             report.saturated.append((seq, kind))
         if not quality >= XF_SQNR_MIN_DB:
