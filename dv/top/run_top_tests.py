@@ -27,6 +27,7 @@ REPO = Path(__file__).resolve().parents[2]
 sys.path.insert(0, str(REPO / "dv" / "model"))
 sys.path.insert(0, str(REPO / "dv" / "top"))
 
+import aq_detect_check as exact  # noqa: E402
 import aq_miss as miss  # noqa: E402
 import aq_model as model  # noqa: E402
 import aq_scenario as scenario  # noqa: E402
@@ -821,6 +822,7 @@ class Case:
                     continue
                 job.record = model.Record.from_words(burst.data)
                 self.compare(outcome, job)
+        exact.check_case(outcome, self)
 
     def expect(self, job):
         build = self.build
@@ -984,6 +986,8 @@ def test_model(ctx):
             outcome.fail("%s: zero input" % build.name)
     check_checker(ctx, outcome)
     check_schedule_model(outcome)
+    for problem in exact.self_test():
+        outcome.fail(problem)
     return outcome
 
 
