@@ -54,8 +54,9 @@ def searches_of(report, resets):
     # A code transform opens each search, and an engine reset ends it
     searches = []
     stray = []
-    for seq, kind, label in report.sequence:
+    for seq, _, label in report.sequence:
         info = report.finished[seq]
+        kind = info.kind
         segment = bisect.bisect_left(resets, info.start)
         if kind == schedule.CODE:
             searches.append(Search(seq, int(label.split(":")[1]), info.start, segment))

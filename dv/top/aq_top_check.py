@@ -34,6 +34,9 @@ STORE_CLIP = (1 << 19) - 8
 STORE_EXP_OFFSET = 4
 EXP_MAX = 127
 
+# The store feeds every correlation with in_shift 3, and code and data sources use 0 or 2
+CORRELATION_SHIFT = 3
+
 
 def sqnr_db(expected, seen):
     signal = float(np.sum(np.abs(expected) ** 2))
@@ -227,15 +230,20 @@ def check_transforms(path, candidates):
         report.sequence.append((seq, kind, label))
         found[seq] = kind
 
+        # An all-zero input matches no candidate, so its source shift names it
+        source = kind
+        if not np.any(x):
+            source = "correlation" if int(start[4]) == CORRELATION_SHIFT else "data"
+
         # Detect takes the exponent of the first output beat
         first_exp = int(done[8])
-        if kind == "correlation":
+        if source == "correlation":
             report.outputs[seq] = (spectrum.real.astype(np.int32), spectrum.imag.astype(np.int32))
             store_sat = False
         else:
             store_sat = bool(done[5]) or first_exp + STORE_EXP_OFFSET > EXP_MAX \
                 or int(out_rows[:, 3:13].max()) >= STORE_CLIP
-        report.finished[seq] = Finished(kind, label, _cycle(start[2], start[3]), in_exp,
+        report.finished[seq] = Finished(source, label, _cycle(start[2], start[3]), in_exp,
                                         first_exp, bool(done[5]), store_sat)
         if done[5]:
             report.saturated.append((seq, kind))
