@@ -190,9 +190,13 @@ def check(outcome, name, jobs, report, resets, build):
 
         for job, search in zip(group, owners):
             if role_of(job) != REQUIRED:
-                if job.record is not None:
+                if job.record is None:
+                    status = "no record"
+                elif job.record.status == model.OK:
+                    status = "OK against an expected %s" % model.STATUS_NAMES[job.status]
+                else:
                     status = job.record.status_name()
-                    skipped[status] = skipped.get(status, 0) + 1
+                skipped[status] = skipped.get(status, 0) + 1
             else:
                 if any(report.outputs[seq][0].size != build.points
                        for seq in search.correlations):
@@ -218,9 +222,8 @@ def check(outcome, name, jobs, report, resets, build):
         outcome.note("%s: SATURATED not checked exactly, because a held source exponent or an "
                      "earlier clipped spectrum may set it" % job.describe())
     if skipped:
-        outcome.note("%s: %d records not checked exactly, because they carry no search result "
-                     "(%s)" % (name, sum(skipped.values()), ", ".join(
-                         "%d %s" % (count, status) for status, count in sorted(skipped.items()))))
+        counts = ", ".join("%s %d" % item for item in sorted(skipped.items()))
+        outcome.note("%s: jobs with no OK record, so not checked exactly: %s" % (name, counts))
     outcome.note("%s: OK records checked against the exact detect reference: %d, in %.2f s" % (
         name, checked, time.process_time() - started))
     return checked
