@@ -31,7 +31,11 @@ the parts of the testbench.
                            transform and checks the transform protocol
    aq_tb_pkg               State shared by the parts
    aq_top_check.py         Log parsing, record extraction and the transform check
+   aq_detect_check.py      Exact check of every OK record against the detect reference
+                           (section 3.1)
    aq_model.py             Float64 search model, descriptor and record layouts
+   aq_detect_ref.py        Fixed-point model of the detect scaling, shared with the detect
+                           testbench
    aq_schedule.py          Replay of the search loop and the spectrum slot tags
    aq_scenario.py          Codes, satellites, noise, quantization and case folders
    aq_miss.py              Analysis of the sweep misses (section 9)
@@ -191,6 +195,145 @@ code and data transform must also be within 40 dB of the model's code replica
 or wipe-off after one complex scale factor. The design reaches 55 dB on data
 inputs.
 
+3.1 Exact detect check
+----------------------
+
+Every OK record is also compared bit for bit with
+``dv/model/aq_detect_ref.py``, the fixed-point model of the detect scaling
+written from Spectrum store and detect, section 3, which the detect testbench
+also uses. Its input is the correlation outputs that the transform monitor
+recorded, each with the ``out_exp`` of its first output beat and its
+``done_sat``. The record is therefore held exactly to the detect arithmetic
+on the design's own transform outputs, while the float64 comparison of
+Table 4, which still runs, holds those outputs to the model. A tie of the
+design's own values must go to the lowest cell and then to the lowest index.
+
+The transforms of a run are split into searches. A code transform opens a
+search, and the next code transform or an engine reset ends it. A transform
+with an all-zero input cannot be named by its input, so it is taken as a
+correlation when its ``in_shift`` is 3, the shift of every correlation source
+in Spectrum store and detect, Table 2, and as a data transform otherwise.
+Within each reset segment the searches are matched in order with the jobs.
+The job of an OK record takes a search of its own code with exactly 42 T
+correlation transforms. An ABORTED job, or a job lost at a reset, takes a
+search of its own code with at most 42 T, or none, and every other job takes
+none. The test fails when no such matching exists, which covers an OK record
+without a captured search, a search that no job explains and a correlation
+transform outside any search. The correlation transforms of a search are
+given, in start order, the cell, accumulator slot and block of the loop order
+in Sequencer, section 4.1, with the first block at b = 0 and the last at
+b = T - 1. Table 5 gives the expected value of each record field.
+
+.. table:: Table 5. Exact detect comparison
+
+   ==================================  ==========================================================
+   Record field                        Expected value
+   ==================================  ==========================================================
+   PEAK, EXP, SECOND, FLOOR            peak_mant, power_exp, second_mant and floor_mant of the
+                                       reference
+   PEAK_INDEX, PEAK_CELL,              peak_index, peak_cell and second_index of the reference
+   SECOND_INDEX
+   DETECT, ZERO_POWER                  detected and zero_power of the reference
+   SATURATED                           Set when the reference saturates, when a transform of the
+                                       search ends with ``done_sat``, or when a code or data
+                                       output of the search would clip in the store (a component
+                                       of 524,280 or more, or ``out_exp`` above 123)
+   ==================================  ==========================================================
+
+The store's ``read_sat`` is not seen at the ports. SATURATED is therefore not
+compared when it is expected clear but a correlation transform of the search
+started with ``in_exp`` at -128 or 127, where the source exponent may have
+been held, or a code or data transform earlier in the reset segment would
+have clipped in the store. The test then prints a line for the job.
+
+A mismatch fails the test with the field, the job and both values. Records of
+any other status carry no search result and are not checked exactly. Each
+test prints how many records it checked exactly and, by status, the jobs it
+did not check, jobs lost at an engine reset included. At gate level the
+transform monitor is left out, so the records are compared with the float64
+model only. The test ``model`` runs the check on made-up transforms, where a
+correct T = 2 record with a tie of cells 5 and 36 must pass, and a change of
+each field, the higher cell of the tie, a missing search and a short search
+must fail.
+
+The check took 0.07 s of processor time in ``top_basic`` and 0.35 s in
+``top_wb_basic``, whose simulations took 19 to 22 s and 78 to 91 s in the
+same runs. Among the top-level entries of ``make ci`` it took longest in
+``top_wb_schedule``, 1.23 s.
+
+The sweeps and the long runs carry the same check, but it has not been run
+in ``make long``, ``make nb-sweep-200`` or ``make wb-sweep-200``. Reduced
+sweeps of 8 narrowband and 4 wideband trials (``run_top_tests.py sweep
+--count 8 --batches 1`` and ``run_top_tests.py wb_sweep --count 4 --batches
+1``) passed it on every record, in 0.53 s and 1.37 s.
+
+3.2 Deliberate test bugs
+------------------------
+
+The exact check was tried on the deliberate test bugs of Table 6. Each was
+applied to the detect RTL of a scratch copy of the repository, outside the
+project, and the tests of Table 7 were run on that copy with models built
+from it. None of these bugs is in the project.
+
+.. table:: Table 6. Deliberate test bugs
+
+   ===  =======================  ============================================================
+   Bug  Module                   Change
+   ===  =======================  ============================================================
+   1    aq_detect_merge          Ties between lane list heads, for the cell peak and for the
+                                 second peak, go to the higher index
+   2    aq_detect_merge          Ties with the job best go to the higher cell
+   3    aq_detect                The first block of cell 5 is taken as zero when T > 1, so the
+                                 block is left out of the cell's sum
+   4    aq_detect                Lane 2 drops one bit more than the other lanes from the power
+                                 of every later block whose exponent is not above its slot's
+   5    aq_detect                As bug 4, but only for a block aligned down to the slot's
+                                 exponent
+   6    aq_detect_topk           Ties within a lane list go to the higher index
+   ===  =======================  ============================================================
+
+Table 7 gives the outcome of each test on each bug, with the first field that
+the exact check named and what the float64 comparison of Table 4 found. The
+test ``clip_reuse`` failed on both bugs it ran with only on its known issue.
+
+.. table:: Table 7. Outcome of the deliberate test bugs
+
+   ===  ===============================  ============================================  ===========================
+   Bug  Tests                            Exact check                                   Float64 comparison
+   ===  ===============================  ============================================  ===========================
+   1    peak_corners                     PEAK_INDEX 3,300 against 800, and             Passes
+                                         SECOND_INDEX
+   1    zero_power, wb_zero_constant     PEAK_INDEX 16,000 against 0, and              Passes
+                                         SECOND_INDEX
+   1    zero_constant, wb_peak_corners,  Passes                                        Passes
+        clip_reuse
+   2    zero_power, wb_zero_constant     PEAK_CELL 41 against 0                        Passes
+   2    peak_corners, zero_constant,     Passes                                        Passes
+        wb_peak_corners, clip_reuse
+   3    disparate                        FLOOR 76,630,596 against 77,460,570           Passes
+   3    corners                          FLOOR of both T = 4 jobs                      Passes
+   4    disparate, corners               FLOOR                                         FLOOR and ratio, 0.24 to
+                                                                                       0.28 dB
+   5    disparate                        FLOOR 76,661,314 against 77,460,570           Passes
+   5    corners                          FLOOR of both T = 4 jobs                      FLOOR and ratio, 0.12 to
+                                                                                       0.13 dB
+   6    zero_power, wb_zero_constant     PEAK_INDEX 3,999 against 0, and               Passes
+                                         SECOND_INDEX
+   6    peak_corners, zero_constant,     Passes                                        Passes
+        wb_peak_corners
+   ===  ===============================  ============================================  ===========================
+
+Every bug was caught by at least one test. Bugs 1, 2, 3 and 6 passed the
+float64 comparison in every test, and bug 5 passed it in ``disparate``. A tie
+decides a record only where the design's own values tie at the job's peak.
+Among the present tests that happens for the lane heads at indexes 800 and
+3,300 of ``peak_corners`` and on the all-zero grids of the wideband tests
+``zero_power`` and ``wb_zero_constant``. Bugs 2 and 6 therefore pass every
+narrowband test, and a tie rule broken only between nonzero values of two
+cells, or within one lane list, passes every top-level test. On the copies of
+bugs 2 and 6 the detect testbench entries ``detect_nb_200`` and
+``detect_wb_800`` failed on their tie jobs.
+
 4. Schedule and transform speed
 ===============================
 
@@ -211,12 +354,12 @@ a repeated job with 2T <= S runs no data transform, and checks that the order
 check fails on an extra or a swapped data transform. The plan's table
 gives 2 x (21/A) x T data transforms for every T > S, which is an upper bound
 for S < T < 2S, because the later cell sets still find part of the first
-group stored. The printed figure and Table 5 mark that value "at most".
+group stored. The printed figure and Table 8 mark that value "at most".
 
-Table 5 gives the counts that the tests reach. The repeated jobs follow a
+Table 8 gives the counts that the tests reach. The repeated jobs follow a
 job on the same blocks with the same centre word and differ only in code.
 
-.. table:: Table 5. Transform counts per job
+.. table:: Table 8. Transform counts per job
 
    =====  =================  ====  ===========  ===========  ================================
    Build  Job                Data  Correlation  Plan's data  Tests
@@ -256,9 +399,9 @@ code, cut to length. The generator checks the register periods and the
 three-valued cross-correlation of the Gold family. Each satellite has a code
 phase, a Doppler frequency with matching code Doppler, a carrier phase, a
 carrier-to-noise density and 50 bit/s data whose edges fall on its own code
-epochs. Table 6 gives the front-end models.
+epochs. Table 9 gives the front-end models.
 
-.. table:: Table 6. Front-end models
+.. table:: Table 9. Front-end models
 
    ==================  ========================================  ===================================
    Build               Signal                                    Quantization
@@ -278,10 +421,10 @@ chose.
 ============
 
 Each test is one command, ``dv/top/run_top_tests.py NAME``, and ``all`` runs
-the default set. Table 7 gives the plan. A cover point that a test does not
+the default set. Table 10 gives the plan. A cover point that a test does not
 reach fails that test.
 
-.. table:: Table 7. Test plan
+.. table:: Table 10. Test plan
 
    ========================  ==================  ======  ==============================================  ==========================================
    Feature                   Test                Build   Check                                           Cover point
@@ -302,10 +445,10 @@ reach fails that test.
                                                                                                          40 dB-Hz, 4 codes per snapshot
    Search speed              speed, speed_long   NB      Cycles per code per block at T = 1, 8, 9, 16    T above S (17) and T = 64
                                                          and 17, and at T = 64
-   Transform schedule        speed, speed_long   NB      Transform order of Table 5 at T = 1, 8, 9, 16,  T between S/2 and S, T between S and 2S,
+   Transform schedule        speed, speed_long   NB      Transform order of Table 8 at T = 1, 8, 9, 16,  T between S/2 and S, T between S and 2S,
                                                          17 and 64, and of repeated T = 8 and T = 9      stored spectra reused
                                                          jobs
-   Wideband schedule         wb_schedule,        WB      Transform order of Table 5 at T = 1, 4, 5 and   T above S (5) and T = 15
+   Wideband schedule         wb_schedule,        WB      Transform order of Table 8 at T = 1, 4, 5 and   T above S (5) and T = 15
                              wb_t15                      15, and of a repeated T = 1 job
    Code phase wrap           corners             NB      Peak at 4,999 and across 4,999 to 0             Model peak at 4,999 and at 4,999 or 0
    Doppler edges, midway     corners             NB      Cells 0 and 41, midway between 22 and 23        Model peak in those cells
@@ -404,6 +547,8 @@ reach fails that test.
                                                          within the transform speed, transform
                                                          protocol, code and data inputs within 40 dB of
                                                          the model's replica and wipe-off
+   Every OK record           every test          NB, WB  Exact against the detect reference on the       None
+                                                         captured correlation outputs (section 3.1)
    ========================  ==================  ======  ==============================================  ==========================================
 
 The tests ``speed_long``, ``wb_residency``, ``wb_t15``, ``wb_sweep`` and
@@ -428,14 +573,14 @@ reach their points, because a wideband job takes about four times as long.
 6.1 Scenarios of the cover points
 ---------------------------------
 
-Table 8 gives the test that creates each scenario of the cover points. A
+Table 11 gives the test that creates each scenario of the cover points. A
 scenario timed from the ports by a sweep is checked after the run against
 the logged reads, writes and transforms, and the test fails if no abort of
 the sweep fell in the state aimed at. An abort aimed at a transform must be
 written between the start of a transform of the kind aimed at and its done
 or abandon, as recorded by the transform monitor, or the test fails.
 
-.. table:: Table 8. Scenarios and tests
+.. table:: Table 11. Scenarios and tests
 
    ==========================================  ===========================================================
    Scenario                                    Tests
@@ -490,9 +635,10 @@ or abandon, as recorded by the transform monitor, or the test fails.
 
 The AXI4-Lite AW, W and AR channels are held by the engine's own ready
 signals, which the testbench does not control.
-The engine computes the tied values with its own rounding, so the record of
-a tie is held to the tolerance of Table 4 around the model's peak and not to
-the lower cell or index.
+The engine computes the tied values with its own rounding, so the float64
+comparison holds the record of a planted tie to the tolerance of Table 4
+around the model's peak. The exact check of section 3.1 holds it to the lower
+cell and index where the design's own values tie.
 
 7. RTL cover points
 ===================
@@ -519,9 +665,9 @@ point has no narrowband hit, and its zero floor hits come from aborted jobs
 with no values.
 
 Four points cannot be reached from the ports and are listed in
-``dv/coverage/exclusions.txt`` with their reasons. Table 9 gives them.
+``dv/coverage/exclusions.txt`` with their reasons. Table 12 gives them.
 
-.. table:: Table 9. Excluded cover points
+.. table:: Table 12. Excluded cover points
 
    ==========================  ==================================================================
    Point                       Reason
@@ -543,7 +689,7 @@ testbench (``transform_corners``), which ``make coverage`` also runs. The
 SATURATED flag of a record can still be set by the detector, so
 ``cp_record_flag_saturated`` is not excluded.
 
-Table 10 lists every point with the builds in which it applies, its hit
+Table 13 lists every point with the builds in which it applies, its hit
 count in each build and the entries whose simulations hit it, from the
 coverage data of a ``make ci`` run on six cores. In that run ``abort_waiting``
 and ``zero_power`` stopped at start on an argument error of the runner, so
@@ -552,7 +698,7 @@ the fix. A hit count of 0 in a build where the point applies is a point that
 the present tests do not reach, and ``cover_points`` fails on it. The
 README's known issues list those points.
 
-.. table:: Table 10. Cover points
+.. table:: Table 13. Cover points
 
    ============================================  ====================================================  =======  ===========  ===========  ====================================
    Point                                         Event                                                 Build    NB hits      WB hits      Tests with hits
@@ -717,14 +863,14 @@ README's known issues list those points.
 8. Figures
 ==========
 
-The tests print each figure on a line starting with ``FIGURE:``. Table 11 gives
+The tests print each figure on a line starting with ``FIGURE:``. Table 14 gives
 where each is measured. Each test runs as the entry ``top_NAME`` of
 ``dv/testlist.txt`` in ``make test`` and ``make ci``, except ``speed_long``,
 ``wb_t15`` and ``wb_sweep``, which run in ``make long``, ``sweep``, whose
 parts and combining check run in ``make nb-sweep-200``, and
 ``wb_sweep_long``, which runs in ``make wb-sweep-200``.
 
-.. table:: Table 11. Figures
+.. table:: Table 14. Figures
 
    ==================================  ==================  ===============================================
    Figure                              Test                Target
@@ -740,7 +886,7 @@ parts and combining check run in ``make nb-sweep-200``, and
                                        wb_sweep_long       the resolution and the cause (section 9)
    transform_sqnr_worst, per kind      every test          At least 50 dB
    transform_cycles_worst, per kind    every test          At most 6,000 (NB) or 27,500 (WB) clocks
-   data_transforms,                    Table 5             Equal to the replay, printed beside it and
+   data_transforms,                    Table 8             Equal to the replay, printed beside it and
    correlation_transforms                                  beside the plan's count
    ==================================  ==================  ===============================================
 
@@ -769,12 +915,12 @@ at a position is the power of one correlation output.
 
 The model's gap is the model's value at its own peak over its value at the
 record's peak, in dB. The two values are then formed again after each stage
-of Table 12 from the design's own numbers at that stage, which are found in
+of Table 15 from the design's own numbers at that stage, which are found in
 the dump by their inputs, with every later stage computed in float64. The
 gap after the last stage is the design's own, and the stage that lowers the
 gap most is the one that moves the choice.
 
-.. table:: Table 12. Stages of the miss analysis
+.. table:: Table 15. Stages of the miss analysis
 
    ========================  ====================================================
    Stage                     Design's numbers taken
@@ -799,14 +945,14 @@ position. Any other miss is an arithmetic difference in the design, at the
 stage that lowers the gap most, or at the peak search when the design's own
 values favour the model's position.
 
-Table 13 lists the misses of the runs that finished, with the model's gap,
+Table 16 lists the misses of the runs that finished, with the model's gap,
 the resolution and the gap after the wipe-off and after the last stage. Both
 misses are near-ties. In both, the wipe-off input moves the gap most, through
 the phase rounding of the 1,024-entry carrier table that the specification
 prescribes, and each later stage moves it by no more than about the
 resolution. Neither miss points to an arithmetic fault of the design.
 
-.. table:: Table 13. Misses
+.. table:: Table 16. Misses
 
    =====  ==================  ===========  ===========  ==========  ==========  ==========  ==========  ========  ====================
    Build  Trial               Record       Model        Model gap   Resolution  After       Design's    Cause     Run
@@ -825,9 +971,9 @@ resolution. Neither miss points to an arithmetic fault of the design.
 
 The tests run on one Verilator model of the testbench per build and write
 their case folders under ``build/top_verify``, or under the folder given by
-``--build-dir``. Table 14 gives the commands.
+``--build-dir``. Table 17 gives the commands.
 
-.. table:: Table 14. Commands
+.. table:: Table 17. Commands
 
    ===================================================  ==============================================
    Command                                              Runs
