@@ -198,6 +198,7 @@ measured it.
 | Model's gap and resolution at each miss, narrowband and wideband | 0.00187 dB against 0.00068 dB rms, 0.00028 dB against 0.00063 dB rms, both near-ties | none | `top_sweep.4` with `top_sweep`, `make wb-sweep-200` |
 | Bank-conflict freedom of every pass type, 8 x 25, 8 x 125, 32 x 25 | proved, k-induction | proof | `formal_transform` |
 | Ordered, exactly-once job records (job intake unit, abstract neighbours) | proved, k-induction | proof | `formal_sequencer` |
+| OK records of the top-level tests against the detect reference on the recorded correlation outputs | equal in every field | bit-exact | `top_` entries of `make ci`, both builds |
 | Line and branch coverage of the RTL, whole design | 98.8 % and 98.7 % | 90 % | `coverage` |
 | Lowest unit coverage (host lines, store branches) | 96.9 % and 96.6 % | 90 % | `coverage` |
 | Cover points of the test plan hit in every build where they apply | 84 of 96, 4 excluded as unreachable, 8 not hit (known issues) | every point | `cover_points` |
@@ -214,6 +215,11 @@ phase rounding in the wipe-off moves the gap most. Section 8 of
 `doc/verification_top.rst` gives the method and the figures. The narrowband
 figures come from a rerun of the sweep part that holds snapshot 3011
 (`top_sweep.4`, 838 CPU-seconds for its 48 trials).
+
+Every OK record of the top-level tests is also compared bit for bit with
+the detect reference, run on the correlation outputs that the transform
+monitor records, beside the float64 comparison. Section 3.1 of
+Anticosti-ACQ top-level verification gives the method.
 
 The transform counts are checked in order, kind, epoch and offset
 against a replay of the specified schedule. For S < T < 2S the plan's table
@@ -589,11 +595,19 @@ Each line is a failing test, a missed target or a feature not yet built.
   0.00028 dB against a resolution of 0.00063 dB rms). It runs in `make long`,
   not in `make ci`. `make wb-sweep-200` measures the requirement over all
   200 trials and passes.
-- The top-level tests do not check the tie-break rule of the peak search.
-  `peak_corners` builds ties by cell and by index, but a record may name any
-  grid position within 0.02 dB of the model's peak, because the engine's own
-  rounding decides between tied values. The detect testbench compares its
-  tie jobs with its bit-exact reference.
+- The exact detect check of the top-level tests holds every OK record to the
+  tie rule on the design's own correlation values, but a tie decides a
+  record only where those values tie at the job's peak. The present tests
+  reach that for two lane heads in `peak_corners` and on the all-zero grids
+  of the wideband tests `zero_power` and `wb_zero_constant`. A tie rule
+  broken only between nonzero values of two cells, or within one lane list,
+  therefore passes every top-level test, and a broken cell or lane-list tie
+  rule passes every narrowband test (deliberate test bugs 2 and 6 in
+  Anticosti-ACQ top-level verification, section 3.2). The detect testbench
+  compares its tie jobs with its bit-exact reference.
+- The exact detect check has run in every top-level entry of `make ci`, but
+  not yet in `make long`, `make nb-sweep-200` or `make wb-sweep-200`. It
+  passed on reduced sweeps of 8 narrowband and 4 wideband trials.
 - `back_to_back` sets backpressure on every channel for its chip reads but
   does not check that a chip read met it, and only prints the number of read
   bursts.
