@@ -14,7 +14,7 @@ sys.path.insert(0, str(REPO / "scripts"))
 import coverage  # noqa: E402
 
 DOCUMENT = REPO / "doc" / "verification_top.rst"
-TITLE = ".. table:: Table 10. Cover points"
+TITLE = re.compile(r"^\.\. table:: Table \d+\. Cover points$")
 NAMES_SHOWN = 3
 
 
@@ -62,13 +62,13 @@ def main():
     build = build if build.is_absolute() else REPO / build
     hits = point_hits(build)
     text = DOCUMENT.read_text().splitlines()
-    starts = [k for k, line in enumerate(text) if line.strip() == TITLE]
+    starts = [k for k, line in enumerate(text) if TITLE.match(line.strip())]
     if len(starts) != 1:
-        raise SystemExit("cover_table: Table 10 not found in %s" % DOCUMENT)
+        raise SystemExit("cover_table: cover point table not found in %s" % DOCUMENT)
     start = starts[0]
     rules = [k for k in range(start, len(text)) if re.match(r"^\s+=+(\s+=+)+\s*$", text[k])][:3]
     if len(rules) != 3:
-        raise SystemExit("cover_table: Table 10 not found in %s" % DOCUMENT)
+        raise SystemExit("cover_table: cover point table not found in %s" % DOCUMENT)
     columns = [(m.start(), m.end()) for m in re.finditer(r"=+", text[rules[0]])]
 
     # Point, event and build of each row, with its wrapped event lines joined
