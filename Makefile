@@ -187,28 +187,45 @@ synth:
 # -----------------------------------------------------------------------------
 # Gate level
 # -----------------------------------------------------------------------------
-# Both run on the narrowband netlist that make synth leaves, with the macro
-# models in syn/models. gate-reset starts the netlist from X in Icarus Verilog,
-# with the ASAP7 cell models of the flow, and checks that every output and the
-# control registers of dv/gate/reset_registers.txt are known after reset.
-# gate-top runs top-level tests in Verilator on the netlist, which Yosys first
-# rewrites from the cells' Liberty functions into one flat module.
+# Both run on the netlist that make synth leaves for GATE_BUILD, narrowband
+# (nb, the default) or wideband (wb), with the macro models in syn/models.
+# gate-reset starts the netlist from X in Icarus Verilog, with the ASAP7 cell
+# models of the flow, and checks that every output and the control registers
+# of GATE_REGISTERS are known after reset. gate-top runs top-level tests of
+# the same build in Verilator on the netlist, which Yosys first rewrites from
+# the cells' Liberty functions into one flat module.
+#   make synth SYN_BUILD=wb && make gate-reset gate-top GATE_BUILD=wb
 # GATE_BUILD_JOBS sets Verilator's threads and compiler processes, and
 # GATE_WALL_LIMIT the wall-clock limit of each simulation in seconds.
-GATE_NETLIST    ?= $(abspath $(BUILD))/syn/aq_top_nb/results/asap7/aq_top/base/1_2_yosys.v
-GATE_TESTS      ?= registers basic
+GATE_BUILD        ?= nb
+GATE_TESTS_nb     := registers basic
+GATE_TESTS_wb     := wb_registers wb_basic
+GATE_REGISTERS_nb := dv/gate/reset_registers.txt
+GATE_REGISTERS_wb := dv/gate/reset_registers.txt
+GATE_DIR_nb       := $(BUILD)/gate
+GATE_DIR_wb       := $(BUILD)/gate_wb
+
+GATE_NETLIST    ?= $(abspath $(BUILD))/syn/aq_top_$(GATE_BUILD)/results/asap7/aq_top/base/1_2_yosys.v
+GATE_TESTS      ?= $(GATE_TESTS_$(GATE_BUILD))
+GATE_REGISTERS  ?= $(GATE_REGISTERS_$(GATE_BUILD))
+GATE_DIR        ?= $(GATE_DIR_$(GATE_BUILD))
 GATE_BUILD_JOBS ?= 2
 GATE_WALL_LIMIT ?= 14400
 
-.PHONY: gate-reset gate-top
+.PHONY: gate-reset gate-top gate-build-check
 
-gate-reset:
-	$(PYTHON) scripts/gate_reset.py $(GATE_NETLIST) $(BUILD)/gate/reset
+gate-build-check:
+	@case "$(GATE_BUILD)" in nb|wb) ;; \
+	  *) echo "gate: GATE_BUILD must be nb or wb, not '$(GATE_BUILD)'"; exit 1;; esac
 
-gate-top:
+gate-reset: gate-build-check
+	$(PYTHON) scripts/gate_reset.py $(GATE_NETLIST) $(GATE_DIR)/reset \
+	  --registers $(GATE_REGISTERS)
+
+gate-top: gate-build-check
 	$(PYTHON) dv/top/run_top_tests.py $(GATE_TESTS) --gate $(GATE_NETLIST) \
-	  --build-dir $(BUILD)/gate/top --jobs 1 --build-jobs $(GATE_BUILD_JOBS) \
-	  --wall-limit $(GATE_WALL_LIMIT)
+	  --gate-build $(GATE_BUILD) --build-dir $(GATE_DIR)/top --jobs 1 \
+	  --build-jobs $(GATE_BUILD_JOBS) --wall-limit $(GATE_WALL_LIMIT)
 
 # =============================================================================
 # Layout

@@ -24,9 +24,9 @@ INSTANCE = re.compile(r"^\s*(DFF\w+_ASAP7_75t_R)\s+(\\\S+|\w+)\s*\((.*?)\);", re
 OUTPUT_PIN = re.compile(r"\.(QN?)\s*\(")
 
 
-def registers():
+def registers(path):
     names = []
-    for line in (REPO / REGISTER_LIST).read_text().splitlines():
+    for line in path.read_text().splitlines():
         line = line.split("#")[0].strip()
         if line:
             names.append(line)
@@ -61,7 +61,10 @@ def main():
     parser = argparse.ArgumentParser(description="reset from X of the aq_top netlist")
     parser.add_argument("netlist", type=Path)
     parser.add_argument("build_dir", type=Path)
+    parser.add_argument("--registers", type=Path, default=REPO / REGISTER_LIST,
+                        help="control registers to check (default %s)" % REGISTER_LIST)
     args = parser.parse_args()
+    register_list = args.registers.resolve()
     args.build_dir.mkdir(parents=True, exist_ok=True)
 
     flow = os.environ.get("FLOW_HOME")
@@ -73,20 +76,23 @@ def main():
     if not args.netlist.exists():
         print("FAIL gate_reset: netlist %s not found, run make synth first" % args.netlist)
         return 1
+    if not register_list.exists() or not registers(register_list):
+        print("FAIL gate_reset: register list %s missing or empty" % register_list)
+        return 1
 
     # Registers by name
     all_flops = flops(args.netlist)
     matched = []
     missing = []
-    for register in registers():
+    for register in registers(register_list):
         pattern = matcher(register)
         names = [(name, pin) for name, pin in all_flops if pattern.search(name)]
         if names:
             matched.append((register, names))
         else:
             missing.append(register)
-    print("netlist %s: %d flip-flops, %d registers listed, %d flip-flops checked" % (
-        args.netlist, len(all_flops), len(matched) + len(missing),
+    print("netlist %s: %d flip-flops, %d registers listed in %s, %d flip-flops checked" % (
+        args.netlist, len(all_flops), len(matched) + len(missing), register_list.name,
         sum(len(n) for _, n in matched)))
     for register, names in matched:
         print("  %-36s %3d flip-flops" % (register, len(names)))

@@ -477,12 +477,14 @@ def coverage_file(case_folder, name):
 class Builder:
     """One model per build, shared by every test and process through a file lock."""
 
-    def __init__(self, root, standin=None, coverage=True, gate=None, build_jobs=2):
+    def __init__(self, root, standin=None, coverage=True, gate=None, build_jobs=2,
+                 gate_build="nb"):
         self.root = root
         self.build_jobs = build_jobs
         self.standin = standin
         self.coverage = coverage and gate is None
         self.gate = gate
+        self.gate_build = gate_build
         self.built = {}
         self.lock = threading.Lock()
 
@@ -533,6 +535,9 @@ class Builder:
             return self.built[build.name]
 
     def _executable(self, build, folder):
+        if self.gate and build.name != self.gate_build:
+            raise BuildError("the netlist is of the %s build and the test of the %s build" % (
+                self.gate_build, build.name))
         if self.gate:
             sources = self.gate_sources(folder) + GATE_TB_FILES
             tb_count = len(GATE_TB_FILES)
@@ -553,9 +558,6 @@ class Builder:
                    else PLAIN_COMPILER_FLAGS,
                    "--Mdir", str(folder / "obj"), "-o", "tb_top"]
         if self.gate:
-            if build.wideband:
-                raise BuildError("the gate-level netlist is of the narrowband build")
-
             # Keep every C++ file of the netlist model its own compile. Verilator
             # otherwise joins them into one file per build job, and the compiler
             # does not finish a single file of 90 MB.
@@ -2408,7 +2410,8 @@ class Context:
         self.case_root.mkdir(parents=True, exist_ok=True)
         self.gate = getattr(args, "gate", None)
         self.builder = Builder(getattr(args, "model_dir", None) or model_root(), args.standin,
-                               not args.no_coverage, self.gate, getattr(args, "build_jobs", 2))
+                               not args.no_coverage, self.gate, getattr(args, "build_jobs", 2),
+                               getattr(args, "gate_build", "nb"))
         self.seed = args.seed
         self.keep = args.keep
         self.count = args.count
@@ -2458,7 +2461,9 @@ def main():
     parser.add_argument("--standin", type=Path, action="append", default=[],
                         help="replace the RTL by behavioral files, to debug the testbench")
     parser.add_argument("--gate", type=Path, default=None,
-                        help="run on this synthesized narrowband netlist instead of the RTL")
+                        help="run on this synthesized netlist instead of the RTL")
+    parser.add_argument("--gate-build", choices=["nb", "wb"], default="nb",
+                        help="build of the --gate netlist (default nb)")
     args = parser.parse_args()
     args.jobs = max(1, min(args.jobs, 2))
     args.build_dir = args.build_dir.resolve()
