@@ -29,7 +29,7 @@ target that measured it.
 | Mutants | 30 of 30 killed | `make mutants` |
 | Synthesis at 600 MHz, before placement | +144.3 ps (narrowband) and +129.6 ps (wideband) worst setup slack | `make synth`, `make synth SYN_BUILD=wb` |
 | Layout at 600 MHz | 9 of the 13 partitions pass, the capture fails setup by up to 964.5 ps, the detect lane was stopped in routing, and 2 were not run (see Known issues) | `make pnr` |
-| Gate level, narrowband netlist | reset from X passes, and `registers` and `basic` pass | `make gate-reset`, `make gate-top` |
+| Gate level, netlists of the RTL before the change of the snapshot read path | reset from X passes on both netlists, `registers` and `basic` pass on the narrowband netlist, and `wb_registers` and `wb_basic` on the wideband netlist | `make gate-reset`, `make gate-top`, with `GATE_BUILD=wb` for the wideband netlist |
 
 ## Block diagram
 
@@ -253,51 +253,78 @@ before placement buffers their nets.
 
 ## Gate-level simulation
 
-Two checks run on the narrowband netlist that `make synth` leaves, with
-behavioral models of the two RAM macros in `syn/models`. Neither is part of
-`make ci`, and both need `FLOW_HOME` and a finished `make synth`. The table
-below gives the last run of each. Every run in it was on the netlist of the
-present RTL, which has 373,164 standard cells and 405 macros in the report
-of `make synth`.
+Two checks run on the netlist that `make synth` leaves, with behavioral
+models of the two RAM macros in `syn/models`. Neither is part of `make ci`,
+and both need `FLOW_HOME` and a finished `make synth` of the same build.
+`GATE_BUILD` selects the build, as the table below gives.
+
+| `GATE_BUILD` | Netlist from | Top-level tests (`GATE_TESTS`) | Reset register list (`GATE_REGISTERS`) | Output folder |
+| --- | --- | --- | --- | --- |
+| `nb` (default) | `make synth` | `registers`, `basic` | `dv/gate/reset_registers.txt` | `build/gate` |
+| `wb` | `make synth SYN_BUILD=wb` | `wb_registers`, `wb_basic` | `dv/gate/reset_registers.txt` | `build/gate_wb` |
+
+`make gate-top` fails a test of the other build before it reads the
+netlist. A netlist of the wrong build also fails `registers` and
+`wb_registers`, which read the build register.
+
+The next table gives the last run of each check. Both netlists were made
+from the same RTL, as it stood before the change of the snapshot read path,
+and no gate-level check has run on the RTL with that change. In the report of
+`make synth` the narrowband netlist has 373,164 standard cells and 405
+macros, and the wideband netlist 385,296 standard cells and 413 macros.
 
 | Check | Target | Simulator and cells | Result | Run time | Peak memory |
 | --- | --- | --- | --- | --- | --- |
-| Reset from X | `make gate-reset` | Icarus Verilog, the flow's ASAP7 Verilog cell models | pass, 2,337 checks, none unknown | 4.3 min (compile 134 s, run 113 s) | 4.2 GB |
+| Reset from X, narrowband | `make gate-reset` | Icarus Verilog, the flow's ASAP7 Verilog cell models | pass, 2,337 checks, none unknown | 4.3 min (compile 134 s, run 113 s) | 4.2 GB |
 | Top-level test `registers` | `make gate-top GATE_TESTS=registers` | Verilator, flat netlist of Liberty functions | pass, 495 cycles | 31 min (netlist rewrite 289 s, model build 1,550 s, run 1 s) | 5.1 GB |
 | Top-level test `basic` | `make gate-top GATE_TESTS=basic` | Verilator, flat netlist of Liberty functions | pass, one job from descriptor to record, 261,966 cycles | 251 s (model of the run above) | 0.1 GB |
+| Reset from X, wideband | `make gate-reset GATE_BUILD=wb` | Icarus Verilog, the flow's ASAP7 Verilog cell models | pass, 2,333 checks, none unknown | 2.0 min (compile 73 s, run 45 s) | 4.2 GB |
+| Top-level test `wb_registers` | `make gate-top GATE_BUILD=wb` | Verilator, flat netlist of Liberty functions | pass, 495 cycles | 42 min (netlist rewrite 193 s, model build 2,350 s, run 1 s) | 5.3 GB |
+| Top-level test `wb_basic` | `make gate-top GATE_BUILD=wb` | Verilator, flat netlist of Liberty functions | pass, one job from descriptor to record, 1,251,574 cycles | 50 min (model of the run above) | 0.03 GB |
 
-The gate-level model simulates 1,042 cycles per second on one core, measured
-on `basic`. Run times are wall-clock times on the shared machine described
-under Synthesis, with two cores allowed.
+Both wideband tests ran in one `make gate-top GATE_BUILD=wb` of 92 minutes,
+in which `wb_basic` used the model built for `wb_registers`. The narrowband
+model simulates 1,042 cycles per second on one core, measured on `basic`,
+and the wideband model 420, measured on `wb_basic`. Run times are wall-clock
+times on the shared machine described under Synthesis, with two cores
+allowed. In the wideband runs peak memory is the largest resident set of one
+process, from `/usr/bin/time -v` for the reset check and the model build and
+from sampling every 2 s for `wb_basic`.
 
 The reset check starts every flip-flop and macro output at X, holds the inputs
 idle, and releases `rst_n` after 16 clocks and `fe_rst_n` after 4 front-end
 clocks. It then requires every output port of `aq_top` to be known at the
 release and over the next 64 clocks, and the flip-flops of the control
 registers in `dv/gate/reset_registers.txt` to be known at the release and at
-the end. The list holds 29 registers (96 flip-flops) of the sequencer, the host
-fetch, record and register units, the capture writer and packer, and the
-transform sequencer, and a listed name that matches no flip-flop fails the
-check. On copies of the testbench with one output (`m_axi_arvalid`) or one
-state bit (`u_sequencer.u_job.state[2]`) forced to X, the check failed as it
-should.
+the end. The list holds 29 registers of the sequencer, the host fetch,
+record and register units, the capture writer and packer, and the transform
+sequencer, and a listed name that matches no flip-flop fails the check. The
+registers have the same names in both builds and come to 96 flip-flops in the
+narrowband netlist and 94 in the wideband netlist, whose packer fill count is
+two bits narrower. On copies of the testbench with one output
+(`m_axi_arvalid`) or one state bit (`u_sequencer.u_job.state[2]`) forced to
+X, the check failed on the narrowband netlist as it should. On the wideband
+netlist a copy with that state bit forced to X and a copy of the list with
+one name that matches no flip-flop failed together in one run, with the
+name reported and 338 of 2,333 checks unknown, among them three bits of the
+job state and the write address and write data outputs.
 
-`make gate-top` runs top-level tests (`GATE_TESTS`, by default `registers` and
-`basic`) on the netlist with the testbench of the RTL tests. The transform
-monitor and the bound checkers are left out, because they bind into RTL
-hierarchy that the netlist no longer has. The records are still compared with
-the float64 model, and the memory traffic, register port and interrupt checks
+`make gate-top` runs the top-level tests of `GATE_TESTS` on the netlist with
+the testbench of the RTL tests. The transform monitor and the bound checkers
+are left out, because they bind into RTL hierarchy that the netlist no longer
+has. The records are still compared with the float64 model, and the memory traffic, register port and interrupt checks
 stay on. The transform SQNR, span and schedule checks do not run at gate
 level, and a test that waits on the transform monitor (`WAITXF`) fails there.
 In `basic` the record names cell 27 and code phase index 1,235, as the model
-does. `GATE_WALL_LIMIT` sets the wall-clock limit of each simulation (4 hours
-by default).
+does. In `wb_basic` the record names cell 27 and code phase index 4,938, as
+the model does. `GATE_WALL_LIMIT` sets the wall-clock limit of each
+simulation (4 hours by default).
 
 Verilator does not get through the flow's Verilog cell models, which make the
 netlist hundreds of thousands of instances of small modules. A build with
 them was still in module inlining after 90 minutes. `make gate-top`
 therefore has Yosys rewrite the netlist first, in the model folder
-(`tb_nb_gate` under `build/models/top`):
+(`tb_nb_gate` or `tb_wb_gate` under `build/models/top`):
 
 1. The Liberty files that synthesis maps to (the ASAP7 RVT files of the
    slow corner in the flow's platform folder) are read with their cell
@@ -311,10 +338,14 @@ therefore has Yosys rewrite the netlist first, in the model folder
 4. The module is written as assignments and always blocks, with the macros
    left as instances of the models in `syn/models`.
 
-No cell function is changed, and the Verilog cell models are not used. On
-the netlist of the present RTL the step gives 51,527 flip-flops, one for each
-DFFHQx4 cell of the netlist, and 892,102 assignments, in 189 s of processor
-time and 4.2 GB.
+No cell function is changed, and the Verilog cell models are not used. The
+step gives one flip-flop for each DFFHQx4 cell of the netlist, as the table
+below gives.
+
+| Netlist | Flip-flops | Assignments | Processor time | Peak memory |
+| --- | --- | --- | --- | --- |
+| Narrowband | 51,527 | 892,102 | 189 s | 4.2 GB |
+| Wideband | 51,124 | 980,140 | 177 s | 4.2 GB |
 
 Verilator then writes the model as 197 C++ files (179 MB) in 408 s and
 5.0 GB, and the files are compiled with two processes in 1,087 s, at -O1
@@ -323,7 +354,9 @@ Verilator joins its C++ files into one file per build job, and an earlier
 build with one job did not finish the compile of its single file of 92 MB.
 `make gate-top` therefore passes `--output-groups 0`, so that every file is
 compiled on its own. `GATE_BUILD_JOBS` sets Verilator's threads and compiler
-processes (2 by default).
+processes (2 by default). The wideband model came to 224 files (204 MB),
+written in 458 s and 5.3 GB and compiled with two processes in 1,840 s,
+while other jobs held the load average of the machine near 14.
 
 A probe run of `basic` on the netlist of an earlier RTL gave a wrong record
 (cell 0 and exponent 26 against the model's cell 27 and exponent 12). That
@@ -629,15 +662,19 @@ Each line is a failing test, a missed target or a feature not yet built.
   state, exponent table and context registers of `aq_detect`. A layout of
   it needs a hierarchical flow with the kernels and lanes as blocks. The
   wideband kernels (`aq_xf_p16`, `aq_xf_p2`) are in no partition either.
-- At gate level only `registers` and `basic` have run, on the narrowband
-  netlist. A model build with the netlist rewrite takes 31 minutes, and the
-  model simulates about 1,000 cycles per second, so the longer top-level
-  tests have not been run on a netlist, and the wideband netlist has not
-  been simulated.
+- At gate level only `registers` and `basic` have run on the narrowband
+  netlist, and `wb_registers` and `wb_basic` on the wideband netlist. A model
+  build with the netlist rewrite takes 31 minutes (narrowband) and 42 minutes
+  (wideband), and the models simulate about 1,000 and 420 cycles per second,
+  so the longer top-level tests have not been run on a netlist.
+- Both netlists of the gate-level runs were made from the RTL before the
+  change of the snapshot read path. No gate-level check has run on the RTL
+  with that change.
 - A probe of `basic` on the netlist of an earlier RTL gave a wrong record.
   The likely cause, the store's signed shift index, was fixed before the
-  present netlist was made, but it was not confirmed as the cause (see
-  Gate-level simulation). The test passes on the netlist of the present RTL.
+  narrowband netlist of the gate-level runs was made, but it was not
+  confirmed as the cause (see Gate-level simulation). The test passes on that
+  netlist.
 - At gate level the transform monitor is not bound, so the transform SQNR,
   span and schedule checks run on the RTL only.
 - `cover_points` (failing, listed in `dv/known_failures.txt`): 8 cover points
