@@ -485,13 +485,13 @@ Each partition, its reason and the state of its layout are listed below.
 | Replica carrier lane | `aq_replica_carrier` | one of five carrier NCO and wipe-off lanes | pass |
 | Transform twiddle multiplier | `aq_xf_cmul` | one of the four identical multipliers of the radix-5 kernel | pass |
 | Transform eight-point kernel | `aq_xf_p8` | the narrowband power-of-two kernel | pass |
-| Transform Winograd core | `aq_xf_wino5` | the rest of the radix-5 kernel's arithmetic | not run |
+| Transform Winograd core | `aq_xf_wino5` | the rest of the radix-5 kernel's arithmetic | fails hold at BC by 1.4 ps, one run (see below) |
 | Store product lane | `aq_store_cmul`, `LEFT_MAX=16 AMOUNT_W=5` | one of five conjugate multipliers, with the parameters of the store | pass |
 | Detect lane | `aq_detect_lane` | one of five lanes, at full size with seven accumulator slots of 1,000 words | stopped in detailed routing (see below) |
 | Detect merge | `aq_detect_merge` | whole sub-module | not run |
 | Detect result | `aq_detect_result` | whole sub-module | pass |
 | Detect top-K list | `aq_detect_topk` | one of five lists | pass |
-| Detect cell sum | `aq_detect_cell_sum` | whole sub-module | pass |
+| Detect cell sum | `aq_detect_cell_sum` | whole sub-module | pass, with the port clock latency |
 
 Some logic is in no partition, because it shares a module with a larger
 sub-module or was not run: the transform's own sequencer, address generator,
@@ -566,20 +566,31 @@ propagated clocks and extracted parasitics.
 
 The table goes on with the smaller detect partitions.
 
-| Figure | Detect top-K list | Detect cell sum |
-| --- | --- | --- |
-| Result | pass | pass |
-| Standard cells | 6,163 | 1,479 |
-| Macros | 0 | 0 |
-| Area, cells and macros | 859 um2 | 261 um2 |
-| Die area | 2,450 um2 | 811 um2 |
-| Setup at WC, worst and TNS | +533.9 ps, 0.0 ps | +644.8 ps, 0.0 ps |
-| Setup at BC, worst and TNS | +770.1 ps, 0.0 ps | +832.6 ps, 0.0 ps |
-| Hold at WC, worst and TNS | +21.7 ps, 0.0 ps | +10.0 ps, 0.0 ps |
-| Hold at BC, worst and TNS | +49.6 ps, 0.0 ps | +32.6 ps, 0.0 ps |
-| Routed nets | 6,161 of 6,161 | 1,617 of 1,617 |
-| Router DRC violations | 0 | 0 |
-| Ports with both delays | 454 (0 constant, 0 unconnected, 0 untimed) | 197 (0 constant, 0 unconnected, 0 untimed) |
+| Figure | Detect top-K list | Detect cell sum | Transform Winograd core |
+| --- | --- | --- | --- |
+| Result | pass | pass | fail, hold at BC |
+| Port clock latency, late and early | none | 133.9 ps, 67.2 ps | 229.8 ps, 137.4 ps |
+| Standard cells | 6,163 | 1,822 | 21,444 |
+| Macros | 0 | 0 | 0 |
+| Area, cells and macros | 859 um2 | 286 um2 | 3,102 um2 |
+| Die area | 2,450 um2 | 811 um2 | 7,671 um2 |
+| Setup at WC, worst and TNS | +533.9 ps, 0.0 ps | +546.7 ps, 0.0 ps | +205.9 ps, 0.0 ps |
+| Setup at BC, worst and TNS | +770.1 ps, 0.0 ps | +745.4 ps, 0.0 ps | +527.8 ps, 0.0 ps |
+| Hold at WC, worst and TNS | +21.7 ps, 0.0 ps | +62.1 ps, 0.0 ps | +60.0 ps, 0.0 ps |
+| Hold at BC, worst and TNS | +49.6 ps, 0.0 ps | +13.6 ps, 0.0 ps | -1.4 ps, -4.4 ps (5 endpoints) |
+| Routed nets | 6,161 of 6,161 | 1,960 of 1,960 | 21,503 of 21,503 |
+| Router DRC violations | 0 | 0 | 0 |
+| Ports with both delays | 454 (0 constant, 0 unconnected, 0 untimed) | 197 (0 constant, 0 unconnected, 0 untimed) | 470 (10 constant, 0 unconnected, 0 untimed) |
+| Run time and peak memory, `PNR_CORES=4` | see below | 6 min, 1.9 GB | 92 min, 7.6 GB |
+
+The detect cell sum and the Winograd core were laid out with the port clock
+latency described under Port budgets of partitions, the cell sum with a hold
+margin of 30 ps and the Winograd core with 30 ps. The Winograd core failed
+hold at BC by 1.4 ps on five outputs driven straight from registers
+(`out_re[19]` the worst), which the repair had left at +30 ps on estimated
+parasitics. The margin was then raised to 60 ps. The cell sum figures
+replace those of its earlier run without the port clock latency (+644.8 ps
+and +10.0 ps at WC).
 
 The table goes on with the transform, replica and store partitions.
 
