@@ -584,8 +584,8 @@ The table goes on with the smaller detect partitions.
 | Run time and peak memory, `PNR_CORES=4` | see below | 6 min, 1.9 GB | 92 min, 7.6 GB |
 
 The detect cell sum and the Winograd core were laid out with the port clock
-latency described under Port budgets of partitions, the cell sum with a hold
-margin of 30 ps and the Winograd core with 30 ps. The Winograd core failed
+latency described under Port budgets of partitions, both with a hold margin
+of 30 ps. The Winograd core failed
 hold at BC by 1.4 ps on five outputs driven straight from registers
 (`out_re[19]` the worst), which the repair had left at +30 ps on estimated
 parasitics. The margin was then raised to 60 ps. The cell sum figures
