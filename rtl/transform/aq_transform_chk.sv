@@ -25,6 +25,7 @@ module aq_transform_chk
     input logic signed [  EXP_W-1:0] in_exp,
     input logic signed [  EXP_W-1:0] out_exp,
     input logic                      done,
+    input logic                      done_sat,
     input logic                      in_valid,
     input logic        [INDEX_W-1:0] in_index,
     input logic                      out_valid,
@@ -38,6 +39,8 @@ module aq_transform_chk
     input logic                          read_busy,
     input logic                          write_busy,
     input logic                          sat,
+    input logic                          bits_valid,
+    input logic        [     BITS_W-1:0] bits,
 
     // Steps
     input logic                          rd_valid,
@@ -124,10 +127,10 @@ module aq_transform_chk
   logic                         writes_memory;
   logic                         counts_ok;
 
-  function automatic logic [COUNT_W-1:0] popcount(input logic [SLOTS-1:0] bits);
+  function automatic logic [COUNT_W-1:0] popcount(input logic [SLOTS-1:0] mask);
     logic [COUNT_W-1:0] total;
     total = '0;
-    for (int i = 0; i < SLOTS; i++) total = total + COUNT_W'(bits[i]);
+    for (int i = 0; i < SLOTS; i++) total = total + COUNT_W'(mask[i]);
     return total;
   endfunction
 
@@ -213,31 +216,73 @@ module aq_transform_chk
   assert property (in_valid |-> COUNT_W'(in_index) * COUNT_W'(SLOTS) == in_points);
 
   // ---------------------------------------------------------------------------
-  // Output lanes and completion
+  // Exponent and saturation
   // ---------------------------------------------------------------------------
-  logic        [DEPTH-1:0] seen;
+  localparam int EXP_HIGH = (1 << (EXP_W - 1)) - 1;
+  localparam int EXP_LOW = -(1 << (EXP_W - 1));
+
   logic signed [EXP_W-1:0] expected_exp;
   logic                    shift_pending;
+  logic                    exp_held;
+  logic                    first_pass_nonzero;
+  logic                    clipped;
+  int                      start_total;
+  int                      pass_total;
+
+  assign start_total = int'(in_exp) + int'(in_shift);
+  assign pass_total  = int'(expected_exp) + int'(pass_shift);
+
+  function automatic logic signed [EXP_W-1:0] bounded(input int total);
+    if (total > EXP_HIGH) return EXP_W'(EXP_HIGH);
+    if (total < EXP_LOW) return EXP_W'(EXP_LOW);
+    return EXP_W'(total);
+  endfunction
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      expected_exp       <= '0;
+      shift_pending      <= 1'b0;
+      exp_held           <= 1'b0;
+      first_pass_nonzero <= 1'b0;
+      clipped            <= 1'b0;
+    end else begin
+      shift_pending <= load && !start;
+      if (sat) clipped <= 1'b1;
+      if (bits_valid && kind == PASS_R5_FIRST) first_pass_nonzero <= bits != '0;
+      if (shift_pending) begin
+        expected_exp <= bounded(pass_total);
+        if (pass_total != int'(bounded(pass_total))) exp_held <= 1'b1;
+      end
+      if (start) begin
+        expected_exp       <= bounded(start_total);
+        exp_held           <= start_total != int'(bounded(start_total));
+        first_pass_nonzero <= 1'b0;
+        clipped            <= 1'b0;
+      end
+    end
+  end
+
+  // A held exponent saturates the result unless the first pass wrote zeros
+  done_saturation :
+  assert property (done |-> done_sat == $past(clipped || (exp_held && first_pass_nonzero)));
+
+  // ---------------------------------------------------------------------------
+  // Output lanes and completion
+  // ---------------------------------------------------------------------------
+  logic [DEPTH-1:0] seen;
 
   // The property reads one bit of the vector. The wire is kept public, so the
   // simulator samples that bit alone and not the whole vector in every time step.
-  logic                    seen_at_out  /* verilator public_flat_rd */;
+  logic             seen_at_out  /* verilator public_flat_rd */;
   assign seen_at_out = seen[out_index];
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      seen          <= '0;
-      expected_exp  <= '0;
-      shift_pending <= 1'b0;
-    end else begin
-      shift_pending <= load && !start;
-      if (shift_pending) expected_exp <= expected_exp + EXP_W'(pass_shift);
-      if (start) begin
-        seen         <= '0;
-        expected_exp <= in_exp + EXP_W'(in_shift);
-      end else if (out_valid && int'(out_index) < DEPTH) begin
-        seen[out_index] <= 1'b1;
-      end
+      seen <= '0;
+    end else if (start) begin
+      seen <= '0;
+    end else if (out_valid && int'(out_index) < DEPTH) begin
+      seen[out_index] <= 1'b1;
     end
   end
 
@@ -351,6 +396,7 @@ bind aq_transform aq_transform_chk #(
     .in_exp     (ctl.in_exp),
     .out_exp    (ctl.out_exp),
     .done       (ctl.done),
+    .done_sat   (ctl.done_sat),
     .in_valid   (in_lane.valid),
     .in_index   (in_lane.index),
     .out_valid  (out_lane.valid),
@@ -362,6 +408,8 @@ bind aq_transform aq_transform_chk #(
     .read_busy  (u_address.read_busy),
     .write_busy (u_address.write_busy),
     .sat        (sat),
+    .bits_valid (bits_valid),
+    .bits       (bits),
     .rd_valid   (rd_valid),
     .rd_enable  (rd_enable),
     .rd_bank    (rd_bank),

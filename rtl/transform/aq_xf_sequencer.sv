@@ -75,12 +75,44 @@ module aq_xf_sequencer
   assign load_digit = accept ? DIGIT_SEL_W'(R5_DIGITS - 1) : next_digit;
 
   // ---------------------------------------------------------------------------
+  // Exponent sums
+  // ---------------------------------------------------------------------------
+  // A sum one bit wider than the exponent is out of range when its top two
+  // bits differ, and it is then held at the bound of its sign.
+  localparam int SUM_W = EXP_W + 1;
+  localparam logic signed [EXP_W-1:0] EXP_HIGH = EXP_W'((1 << (EXP_W - 1)) - 1);
+  localparam logic signed [EXP_W-1:0] EXP_LOW = -EXP_W'(1 << (EXP_W - 1));
+
+  function automatic logic out_of_range(input logic signed [SUM_W-1:0] sum);
+    return sum[SUM_W-1] != sum[SUM_W-2];
+  endfunction
+
+  function automatic logic signed [EXP_W-1:0] held(input logic signed [SUM_W-1:0] sum);
+    if (!out_of_range(sum)) return EXP_W'(sum);
+    return sum[SUM_W-1] ? EXP_LOW : EXP_HIGH;
+  endfunction
+
+  if (SHIFT_W > EXP_W) begin : gen_width_check
+    $error("aq_xf_sequencer: a pass shift must not be wider than the exponent");
+  end
+
+  logic signed [EXP_W-1:0] exponent;
+  logic signed [SUM_W-1:0] start_sum;
+  logic signed [SUM_W-1:0] pass_sum;
+
+  assign start_sum = SUM_W'(in_exp) + SUM_W'(in_shift);
+  assign pass_sum  = SUM_W'(exponent) + SUM_W'(chosen_shift);
+
+  // ---------------------------------------------------------------------------
   // Pass state
   // ---------------------------------------------------------------------------
-  logic signed [EXP_W-1:0] exponent;
-  logic                    sat_total;
-  logic                    first_out;
-  logic                    last_beat;
+  // A held exponent is exact when the first pass wrote only zeros, because
+  // every later pass then writes zeros too. Otherwise it saturates the result.
+  logic sat_total;
+  logic exp_held;
+  logic data_nonzero;
+  logic first_out;
+  logic last_beat;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -91,6 +123,8 @@ module aq_xf_sequencer
       chosen_shift <= '0;
       exponent     <= '0;
       sat_total    <= 1'b0;
+      exp_held     <= 1'b0;
+      data_nonzero <= 1'b0;
       first_out    <= 1'b0;
       last_beat    <= 1'b0;
     end else begin
@@ -100,13 +134,15 @@ module aq_xf_sequencer
       case (state)
         ST_IDLE: begin
           if (start) begin
-            state      <= ST_RUN;
-            pass_kind  <= PASS_R5_FIRST;
-            pass_index <= '0;
-            pass_shift <= in_shift;
-            exponent   <= in_exp + EXP_W'(in_shift);
-            sat_total  <= 1'b0;
-            first_out  <= 1'b1;
+            state        <= ST_RUN;
+            pass_kind    <= PASS_R5_FIRST;
+            pass_index   <= '0;
+            pass_shift   <= in_shift;
+            exponent     <= held(start_sum);
+            sat_total    <= 1'b0;
+            exp_held     <= out_of_range(start_sum);
+            data_nonzero <= 1'b0;
+            first_out    <= 1'b1;
           end
         end
 
@@ -114,6 +150,7 @@ module aq_xf_sequencer
           if (bits_valid) begin
             state        <= ST_LOAD;
             chosen_shift <= next_shift;
+            if (pass_index == '0) data_nonzero <= bits != '0;
           end
           if (out_step) first_out <= 1'b0;
           if (last_beat) state <= ST_IDLE;
@@ -124,7 +161,8 @@ module aq_xf_sequencer
           pass_kind  <= next_kind;
           pass_index <= pass_index + 1'b1;
           pass_shift <= chosen_shift;
-          exponent   <= exponent + EXP_W'(chosen_shift);
+          exponent   <= held(pass_sum);
+          if (out_of_range(pass_sum)) exp_held <= 1'b1;
         end
 
         default: state <= ST_IDLE;
@@ -142,7 +180,7 @@ module aq_xf_sequencer
       done_sat <= 1'b0;
     end else begin
       done <= last_beat;
-      if (last_beat) done_sat <= sat_total;
+      if (last_beat) done_sat <= sat_total || (exp_held && data_nonzero);
       if (state == ST_RUN && out_step && first_out) out_exp <= exponent;
     end
   end
