@@ -1,5 +1,5 @@
 // =============================================================================
-// aq_top_chk.sv  Port, reset and abort cover points
+// aq_top_chk.sv  Port, reset and abort cover points, exponent rule
 // =============================================================================
 
 module aq_top_chk
@@ -44,6 +44,8 @@ module aq_top_chk
     input logic        xf_start,
     input logic        xf_done,
     input xform_kind_e source_kind,
+    input logic        xf_exp_held,
+    input logic        xf_data_nonzero,
     input logic        detect_job_start,
     input logic        detect_job_finish,
     input logic        record_valid,
@@ -276,6 +278,14 @@ module aq_top_chk
   cp_host_queue_full_with_job_running :
   cover property (@(posedge clk) disable iff (!rst_n) queue_count == QUEUE_FULL && job_busy);
 
+  // ---------------------------------------------------------------------------
+  // Block exponents
+  // ---------------------------------------------------------------------------
+  // The sources keep every transform with nonzero data far inside the
+  // exponent range, so only an all-zero transform may be held at a bound.
+  exponent_held_only_on_zero_data :
+  assert property (@(posedge clk) disable iff (!rst_n) !(xf_exp_held && xf_data_nonzero));
+
 endmodule
 
 bind aq_top aq_top_chk u_top_chk (
@@ -312,6 +322,8 @@ bind aq_top aq_top_chk u_top_chk (
     .xf_start         (xform_ctl.start),
     .xf_done          (xform_ctl.done),
     .source_kind      (source_kind),
+    .xf_exp_held      (u_transform.u_sequencer.exp_held),
+    .xf_data_nonzero  (u_transform.u_sequencer.data_nonzero),
     .detect_job_start (detect_ctl.job_start),
     .detect_job_finish(detect_ctl.job_finish),
     .record_valid     (record.valid),
