@@ -103,7 +103,13 @@ Table 2 lists the vector kinds.
 
 Full-scale input uses ``in_shift`` = 3, because the first radix-5 pass can
 grow a component by up to 5 sqrt(2), which is less than 2^3. All vectors use
-``in_exp`` = 0 except the exponent check of section 3.
+``in_exp`` = 0 except the exponent vectors of section 4.
+
+For a transform whose pass 0 writes only zeros the model also gives
+``out_exp`` exactly. Every later pass then shifts by g - 19, and
+``zero_out_exp`` in the model adds these shifts to in_exp + in_shift with
+each step held to -128 .. 127, as the transform specification (section 6)
+states.
 
 3. Tests
 ========
@@ -138,14 +144,15 @@ the same time. Each simulation still runs its transforms back to back.
 =================
 
 The corner test runs the vectors of Table 4 at 8 x 125 and at 5,000 points.
-The exponent vectors run at 5,000 points only.
+The vectors with ``in_exp`` 5, -7, 123 and 127 run at 5,000 points only.
 
 .. table:: Table 4. Corner vectors
 
    =========================  ==========================================  ==================================================
    Vector                     ``in_shift``                                Expected
    =========================  ==========================================  ==================================================
-   All zero                   3                                           Every output exactly zero, ``done_sat`` low
+   All zero                   3                                           Every output exactly zero, ``done_sat`` low,
+                                                                          ``out_exp`` from the model
    Impulse at 6 positions     3                                           SQNR >= 70 dB, every bin within 2^-10 of the
                                                                           impulse magnitude, ``done_sat`` low
    Impulse (300, -200)        -9                                          Same, with the first pass scaled up
@@ -158,6 +165,20 @@ The exponent vectors run at 5,000 points only.
                                                                           full scale
    Uniform, in_exp 5 and -7   3                                           Mantissas equal to ``in_exp`` = 0, ``out_exp``
                                                                           larger by ``in_exp``
+   Uniform, in_exp 127 and    3                                           Exponent held high at the start and in a later
+   123                                                                    pass, ``done_sat`` high, mantissas equal to
+                                                                          ``in_exp`` = 0
+   All zero, in_exp -100      3                                           Held low in later passes, as for all zero
+   All zero, in_exp -128      -9                                          Held low at the start, as for all zero
+   Impulse (1, 0), in_exp     5                                           Pass 0 rounds it to zero, held low, as for all
+   -120                                                                   zero
+   Impulse (300, -200),       -9                                          Held low at the start, ``done_sat`` high,
+   in_exp -128                                                            mantissas equal to ``in_exp`` = 0
+   Impulse (1, 0), in_exp 0   0                                           ``done_sat`` low. The mantissas are the reference
+                                                                          of the next row, and the first pass loses too
+                                                                          much to check the SQNR
+   Impulse (1, 0), in_exp     0                                           Held low in pass 1, ``done_sat`` high, mantissas
+   -128                                                                   equal to ``in_exp`` = 0
    =========================  ==========================================  ==================================================
 
 An impulse or a constant puts the whole signal in one point, so the SQNR sum

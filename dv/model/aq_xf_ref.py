@@ -18,6 +18,17 @@ GAUSS_SIGMA = (1 << (DATA_W - 1)) / 5.0
 # Full-scale input grows by up to 5 * sqrt(2) < 2^3 in the first radix-5 pass.
 FULL_SCALE_SHIFT = 3
 
+# Signed block exponent
+EXP_W = 8
+EXP_MIN = -(1 << (EXP_W - 1))
+EXP_MAX = (1 << (EXP_W - 1)) - 1
+
+# Growth bounds g of the pass kinds
+GROWTH_R5 = 3
+GROWTH_P8 = 4
+GROWTH_P16 = 5
+GROWTH_P2 = 2
+
 
 def points(n1, r5_digits):
     return n1 * 5 ** r5_digits
@@ -63,6 +74,30 @@ def reference(re, im, in_exp=0):
 def hardware_spectrum(out_re, out_im, out_exp):
     x = (np.asarray(out_re, dtype=np.float64) + 1j * np.asarray(out_im, dtype=np.float64))
     return x * 2.0 ** out_exp
+
+
+# -----------------------------------------------------------------------------
+# Block exponent
+# -----------------------------------------------------------------------------
+def held_exponent(total):
+    return min(max(total, EXP_MIN), EXP_MAX)
+
+
+# Growth bounds of the passes after the first, in schedule order
+def later_growths(n1, r5_digits):
+    power_of_two = [GROWTH_P8] if n1 == 8 else [GROWTH_P16, GROWTH_P2]
+    before = 1 if r5_digits >= 3 else 0
+    after = r5_digits - 1 - before
+    return [GROWTH_R5] * before + power_of_two + [GROWTH_R5] * after
+
+
+# When the first pass writes only zeros, every later pass has b = 0 and the
+# shift g - 19, and each step of the sum is held to the exponent range.
+def zero_out_exp(n1, r5_digits, in_exp, in_shift):
+    exponent = held_exponent(in_exp + in_shift)
+    for growth in later_growths(n1, r5_digits):
+        exponent = held_exponent(exponent + growth - (DATA_W - 1))
+    return exponent
 
 
 def sqnr_db(expected, seen):

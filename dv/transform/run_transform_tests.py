@@ -391,7 +391,7 @@ def corner_jobs(n, with_exponent):
     # Small impulse, first pass scaled up by 2^9
     re, im = zeros.copy(), zeros.copy()
     re[3], im[3] = 300, -200
-    add(re, im, "impulse at 3 of (300, -200)", "impulse", in_shift=-9)
+    small = add(re, im, "impulse at 3 of (300, -200)", "impulse", in_shift=-9)
 
     for value_re, value_im in [(ref.DATA_MAX, 0), (ref.DATA_MIN, ref.DATA_MIN), (-123456, 234567)]:
         add(np.full(n, value_re), np.full(n, value_im),
@@ -419,19 +419,55 @@ def corner_jobs(n, with_exponent):
         for in_exp in [5, -7]:
             job = add(re, im, "exponent %+d" % in_exp, "exponent", in_exp=in_exp)
             job.base = base
+        for in_exp in [ref.EXP_MAX, ref.EXP_MAX - 4]:
+            job = add(re, im, "exponent %+d, held high" % in_exp, "held", in_exp=in_exp)
+            job.base = base
+
+    # Exponent held at its bounds, exact for zeros and flagged otherwise
+    add(zeros, zeros, "all zero, held low in later passes", "zero", in_exp=-100)
+    add(zeros, zeros, "all zero, held low at start", "zero", in_exp=ref.EXP_MIN, in_shift=-9)
+    re, im = zeros.copy(), zeros.copy()
+    re[3] = 1
+    add(re, im, "impulse at 3 of (1, 0) rounded to zero, held low", "zero", in_exp=-120,
+        in_shift=5)
+    job = add(small.re, small.im, "impulse at 3 of (300, -200), held low at start", "held",
+              in_exp=ref.EXP_MIN, in_shift=-9)
+    job.base = small
+    base = add(re, im, "impulse at 3 of (1, 0)", "base", in_shift=0)
+    job = add(re, im, "impulse at 3 of (1, 0), held low in pass 1", "held", in_exp=ref.EXP_MIN,
+              in_shift=0)
+    job.base = base
     return jobs
 
 
-def check_corner(check, job, result, by_job, worst):
+def check_corner(check, job, result, by_job, worst, size):
     if job.kind == "zero":
         if result.done_sat:
             check.fail("%s: done_sat set" % describe(job))
         if np.any(result.out_re) or np.any(result.out_im):
             count = int(np.count_nonzero(result.out_re) + np.count_nonzero(result.out_im))
             check.fail("%s: %d nonzero output components" % (describe(job), count))
+        expected = ref.zero_out_exp(*SIZES[size], job.in_exp, job.in_shift)
+        if result.out_exp != expected:
+            check.fail("%s: out_exp %d, expected %d" % (describe(job), result.out_exp, expected))
         return
     if job.kind == "clip":
         check_accuracy(check, job, result, expect_sat=True)
+        return
+    if job.kind == "base":
+        if result.done_sat:
+            check.fail("%s: done_sat set" % describe(job))
+        return
+    if job.kind == "held":
+        check_accuracy(check, job, result, expect_sat=True)
+        base = by_job[id(job.base)]
+        if base is None:
+            check.fail("%s: no result for %s" % (describe(job), job.base.label))
+        elif not (np.array_equal(result.out_re, base.out_re) and
+                  np.array_equal(result.out_im, base.out_im)):
+            check.fail("%s: mantissas differ from %s" % (describe(job), job.base.label))
+        elif not (np.any(result.out_re) or np.any(result.out_im)):
+            check.fail("%s: all outputs zero" % describe(job))
         return
     outcome = check_accuracy(check, job, result)
     if outcome is None:
@@ -483,7 +519,7 @@ def test_corners(args):
                 check.fail("%s at %s: no result" % (describe(job), size))
                 continue
             before = len(check.failures)
-            check_corner(check, job, result, by_job, worst)
+            check_corner(check, job, result, by_job, worst, size)
             for position in range(before, len(check.failures)):
                 check.failures[position] = "%s: %s" % (size, check.failures[position])
         check.figure("%-6s %2d vectors  worst SQNR %.2f dB  impulse bin error %.2g  "
