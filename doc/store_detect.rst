@@ -99,6 +99,17 @@ The source settings of Table 2 are combinational from ``read_slot`` and
 ``read_shift``. Each slot holds its settings for the 21 shifts in registers,
 which its scan writes (section 2.4), so a read only selects them.
 
+In the engine src_exp stays inside its range. The transforms of nonzero
+spectra end within 20 of -15 or -13 (data) and -16 (code), as the transform
+specification (section 6) shows, so the stored exponents lie between -31 and
+11 for data and between -32 and 8 for the code. With a pair top of 0 to 30,
+src_exp lies between -79 and 33. An all-zero wideband block is stored with
+exponent -88, and its pair tops are the tops of the code spectrum alone.
+The largest code component is at least sqrt(N/2) by Parseval's relation and
+at most N, so src_exp lies between -98 and -90, and read_sat stays clear.
+The correlations of such a block are zero and end with their exponent held
+at -128.
+
 .. table:: Table 2. Correlation source settings
 
    ==============  =========================================================================
@@ -192,6 +203,21 @@ p is rounded after dropping a - b bits more. All rounding is half to even, and
 a drop of 63 bits or more gives 0. The sum is held at 2^30 - 1 and sets the
 saturation flag. A sum of 64 blocks of 2^24 just reaches 2^30, so
 saturation needs the full-scale corner of the transform in every block.
+The block exponent lies between -241 and 269, and detect keeps its exponents
+in 12 bits and their differences in 13, so none of them wraps.
+
+A block whose correlation is zero adds nothing to the cell, but its exponent
+still takes part in the alignment. Far above the exponents of the other
+blocks, it would round their powers to zero. The correlations of an all-zero
+wideband block end at -128 (section 2.3). A zero correlation of a nonzero
+block has a pair top of at most 15, because a product of two nonzero bins
+at the pair top does not round to zero. Its exponent is then at most
+E_X + E_C - 61 (narrowband) or E_X + E_C - 77 (wideband), where E_X and E_C
+are the stored exponents of its slot and of the code, while a nonzero
+correlation of the same cell ends above E_X' + E_C - 33. The data exponents
+of two nonzero blocks differ by less than 16 in the narrowband build and 26
+in the wideband build, so a zero correlation never lies above a nonzero one
+of its cell.
 
 Because there is only one exponent per slot, every stored word of the slot
 is realigned during the read-modify-write of the block, before any word is
