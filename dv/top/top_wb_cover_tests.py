@@ -344,6 +344,7 @@ def test_wb_capture_cover(base, ctx):
 # -----------------------------------------------------------------------------
 def test_wb_zero_block(base, ctx):
     scenario = base.scenario
+    model = base.model
     name = "wb_zero_block"
     outcome = base.Outcome(name)
     case = base.new_case(ctx, name, True)
@@ -363,6 +364,22 @@ def test_wb_zero_block(base, ctx):
     case.run(outcome)
     if case.log is None:
         return outcome
+
+    # The job's model must be the search of the second block alone
+    job = host.jobs[0]
+    if job.blocks is None or np.any(job.blocks[0]) or not np.any(job.blocks[1]):
+        outcome.fail("the job does not hold an all-zero block and a nonzero block")
+    else:
+        alone = model.search(job.blocks[1:], scenario.code_bits(job.prn, build),
+                             job.desc.centre_freq, job.desc.ratio, build, keep_grid=False)
+        whole = job.result
+        same = ((whole.peak_cell, whole.peak_index, whole.second_index, whole.zero_power) ==
+                (alone.peak_cell, alone.peak_index, alone.second_index, alone.zero_power) and
+                np.isclose(whole.peak, alone.peak, rtol=1e-12, atol=0.0) and
+                np.isclose(whole.second, alone.second, rtol=1e-12, atol=0.0) and
+                np.isclose(whole.floor, alone.floor, rtol=1e-12, atol=0.0))
+        if not same or alone.zero_power:
+            outcome.fail("model of the job differs from the search of the nonzero block")
     case.check_records(outcome)
     for job in host.jobs:
         if job.record is not None:
