@@ -79,7 +79,7 @@ switch -- $::env(DESIGN_NAME) {
   aq_spectrum_store_flat {
     # The read fields come straight from sequencer registers, and the read
     # settings pass only the sequencer's source mux before the transform's
-    # exponent adder.
+    # exponent register.
     port_budget {cmd_read_slot* cmd_read_shift*} 0.10 ""
     port_budget {cmd_src_exp* cmd_read_sat} "" 0.25
   }

@@ -97,17 +97,18 @@ module aq_xf_sequencer
   end
 
   logic signed [EXP_W-1:0] exponent;
-  logic signed [SUM_W-1:0] start_sum;
   logic signed [SUM_W-1:0] pass_sum;
 
-  assign start_sum = SUM_W'(in_exp) + SUM_W'(in_shift);
-  assign pass_sum  = SUM_W'(exponent) + SUM_W'(chosen_shift);
+  assign pass_sum = SUM_W'(exponent) + SUM_W'(chosen_shift);
 
   // ---------------------------------------------------------------------------
   // Pass state
   // ---------------------------------------------------------------------------
+  // in_exp and in_shift are registered at the start and added in the next
+  // clock, because in_exp comes through the store's settings table.
   // A held exponent is exact when the first pass wrote only zeros, because
   // every later pass then writes zeros too. Otherwise it saturates the result.
+  logic sum_pending;
   logic sat_total;
   logic exp_held;
   logic data_nonzero;
@@ -122,6 +123,7 @@ module aq_xf_sequencer
       pass_shift   <= '0;
       chosen_shift <= '0;
       exponent     <= '0;
+      sum_pending  <= 1'b0;
       sat_total    <= 1'b0;
       exp_held     <= 1'b0;
       data_nonzero <= 1'b0;
@@ -138,15 +140,22 @@ module aq_xf_sequencer
             pass_kind    <= PASS_R5_FIRST;
             pass_index   <= '0;
             pass_shift   <= in_shift;
-            exponent     <= held(start_sum);
+            chosen_shift <= in_shift;
+            exponent     <= in_exp;
+            sum_pending  <= 1'b1;
             sat_total    <= 1'b0;
-            exp_held     <= out_of_range(start_sum);
+            exp_held     <= 1'b0;
             data_nonzero <= 1'b0;
             first_out    <= 1'b1;
           end
         end
 
         ST_RUN: begin
+          if (sum_pending) begin
+            sum_pending <= 1'b0;
+            exponent    <= held(pass_sum);
+            if (out_of_range(pass_sum)) exp_held <= 1'b1;
+          end
           if (bits_valid) begin
             state        <= ST_LOAD;
             chosen_shift <= next_shift;

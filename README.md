@@ -450,7 +450,7 @@ fails with these budgets on the path from the port `cmd_read_slot` through
 the settings table to the port `cmd_src_exp`, which leaves 333 ps for the
 table. In `aq_top` this path is real, but it starts at the sequencer's
 read-field registers and ends at the transform's exponent register, after
-only the sequencer's source mux and the transform's exponent adder. The
+only the sequencer's source mux. The
 constraints therefore give the store's read fields 10 % and its read
 settings 25 % of the cycle, and with those budgets the full-size store meets
 the clock before placement (+196.6 ps above). The threshold ratio of
