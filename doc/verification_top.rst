@@ -313,6 +313,8 @@ reach fails that test.
    Zero and constant input   zero_constant,      NB, WB  No detection, ZERO_POWER for all-zero wideband  ZERO_POWER interrupt (wideband)
                              wb_zero_constant            input
    Disparate exponents       disparate           NB      T = 4 with loud and quiet blocks                Record OK
+   All-zero block            wb_zero_block       WB      T = 2 with one all-zero block, record against   Model of the job equal to the search of
+                                                         the model                                       the nonzero block
    Back-to-back jobs         back_to_back        NB      Four queued jobs, different codes, slow memory  Chip reads under backpressure
                                                          on every channel
    Clipped spectrum reuse    clip_reuse          NB      Both records SATURATED                          A data transform with ``done_sat``
