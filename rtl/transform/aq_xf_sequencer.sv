@@ -88,8 +88,10 @@ module aq_xf_sequencer
   endfunction
 
   function automatic logic signed [EXP_W-1:0] held(input logic signed [SUM_W-1:0] sum);
-    if (!out_of_range(sum)) return EXP_W'(sum);
-    return sum[SUM_W-1] ? EXP_LOW : EXP_HIGH;
+    logic signed [EXP_W-1:0] value;
+    value = EXP_W'(sum);
+    if (out_of_range(sum)) value = sum[SUM_W-1] ? EXP_LOW : EXP_HIGH;
+    return value;
   endfunction
 
   if (SHIFT_W > EXP_W) begin : gen_width_check
