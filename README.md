@@ -11,9 +11,7 @@ power-of-two Winograd passes in block floating point.
 ## Status
 
 This revision has every feature listed under Features and specified in
-`doc/interface.rst`, in both builds, and no known hang. One known data error
-remains: a wideband job of two blocks in which one block is all zero gives
-a ZERO_POWER record (`top_wb_zero_block`, see Known issues).
+`doc/interface.rst`, in both builds, and no known data corruption or hang.
 It is not a release. A release also needs a passing `make pnr` on every
 unit, whole or through partitions that together hold all of its logic, and
 the layout does not yet have that: some partitions fail or have no routed
@@ -23,7 +21,7 @@ target that measured it.
 
 | Area | Figure | Make target |
 | --- | --- | --- |
-| Tests | every entry of `make ci` passes, apart from the known failures `top_clip_reuse`, `top_wb_zero_block` and `cover_points` | `make ci` |
+| Tests | every entry of `make ci` passes, apart from the known failures `top_clip_reuse` and `cover_points` | `make ci` |
 | Transform | 88.75 dB and 86.74 dB SQNR, 5,374 and 26,150 cycles, at 5,000 and 20,000 points | `make ci` |
 | Search time, narrowband | 240,315 to 245,223 cycles per code per block for T = 1 to 17, and 265,102 for T = 64 on the RTL before the snapshot read registers | `make ci`, `make long` |
 | Detection, 200 scenarios at 40 dB-Hz | 99.50 % in both builds | `make nb-sweep-200`, `make wb-sweep-200` |
@@ -706,16 +704,6 @@ Each line is a failing test, a missed target or a feature not yet built.
 - The exact detect check has run in every top-level entry of `make ci`, but
   not yet in `make long`, `make nb-sweep-200` or `make wb-sweep-200`. It
   passed on reduced sweeps of 8 narrowband and 4 wideband trials.
-- `top_wb_zero_block` (failing, listed in `dv/known_failures.txt`): a
-  wideband job of two blocks, one of them all zero, gives a ZERO_POWER
-  record instead of the search of the other block. The transform monitor
-  shows the correlations of the zero block taking in_exp -95 and ending with
-  out_exp 85, which is -171 wrapped in the 8-bit exponent. The transform
-  document gives no flag for that wrap, and detect then aligns the other
-  block's powers to the far larger exponent and drops them. By the exponent
-  bounds a narrowband correlation with an all-zero input ends no lower than
-  -104, so the narrowband build should not meet the wrap, but no test checks
-  a narrowband job of several blocks with such correlations.
 - The transform checker names a transform by matching its input with the
   case's code replicas and wiped blocks and takes every other transform for
   a correlation, whose input is not compared with the model. A code or data
