@@ -139,12 +139,13 @@ against a clip at 524,287), and no pass after the first can clip.
 The same bounds exclude three cover points. The first pass shifts by the
 source's src_shift, which is 0, 2 or 3, never negative. The SATURATED flag of
 a record needs a clip, a source exponent out of range or a saturated
-detector. Stored exponents lie in -88 to 7 for data (the all-zero wideband
-block gives the lowest) and in -15 to 4 for code, whose input is never zero,
-and pair tops in 0 to 30, so src_exp lies in -119 to 25. The detector
-saturates on an accumulator sum of 2^30 - 1 or a transform exponent above
-57, while a power word is at most 50 x 2^17 and a correlation with a nonzero
-output ends at an exponent of at most 44.
+detector. By the spectrum store and detect specification (section 2.3),
+src_exp of nonzero spectra lies in -79 to 33, and by the transform
+specification (section 6) a correlation with a nonzero output then ends at
+an exponent of at most 56. The correlations of an all-zero block end held at
+-128, which the transform flags only when its first pass wrote a nonzero
+value. The detector saturates on an accumulator sum of 2^30 - 1 or a
+transform exponent above 57, while a power word is at most 50 x 2^17.
 
 4. Coverage figures
 ===================

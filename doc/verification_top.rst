@@ -559,7 +559,7 @@ reach fails that test.
                                                          the zero-power record where every data bin      and interrupt (narrowband)
                                                          of the cells is below 2^-19 of the largest
    All-zero block            wb_zero_block       WB      T = 2 with an all-zero block, record against    Correlations of the zero block with
-                                                         the model (known failure)                       their exponent out of the 8-bit range
+                                                         the model                                       their exponent held at -128
    Every transform           every test          NB, WB  SQNR of 50 dB against ``numpy.fft.fft``, span   Code, data and correlation kinds
                                                          within the transform speed, transform
                                                          protocol, code and data inputs within 40 dB of
@@ -736,7 +736,8 @@ come from the coverage data of one run of every ``top_``, ``transform_`` and
 ``detect_`` entry of ``dv/testlist.txt`` on two cores, without the entries
 that run on the models without coverage, and ``scripts/cover_table.py``
 writes them into the table. As in ``cover_points``, the data of the known
-failures ``clip_reuse`` and ``wb_zero_block`` is left out. Of the 96 points,
+failures ``clip_reuse`` and ``wb_zero_block`` (then a known failure) is left
+out. Of the 96 points,
 88 are hit in every build where they apply, 7 are excluded and
 ``cp_xf_p8_shift_zero`` has no narrowband hit, so ``cover_points`` fails on
 it.
