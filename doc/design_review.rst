@@ -62,3 +62,41 @@ state of each covering test is in the README.
         set reads it.
    ===  ====================================================================  ========  ==================================================================  ==========================================
 
+
+2. Review of later changes
+==========================
+
+Two later changes were reviewed in the same way, from the documents alone:
+the snapshot read path with two registers after the macros and a four-clock
+read latency, and the held exponent sum of the transform. The reviewers
+worked through the read stages, the first beat of a command, the lane
+credits at the wideband rate, the address extremes, reads around a write,
+resets in mid-read and the speed budget for the first change, and the
+exponent fall of zero data, nonzero data near both bounds, zero and nonzero
+correlations in one cell, the store and detect ranges and the flag path for
+the second. They showed no functional fault. Table 2 keeps the faults they
+did show and the two faults that led to the changes.
+
+.. table:: Table 2. Findings on later changes
+
+   ===  ====================================================================  ========  ==================================================================  ==========================================
+   #    Failing case                                                          Severity  Fix                                                                 Covering test or run
+   ===  ====================================================================  ========  ==================================================================  ==========================================
+   17   Capture layout. The snapshot macros are clocked about 881 ps late     high      Read data registered twice after the macros, the row multiplexer    ``make pnr`` on ``aq_capture_flat``,
+        and the 20-row read multiplexer drives ``snap.rdata`` straight into             split over the two registers, read latency 4. The replica fetch     ``ram_asap7``, ``basic``, ``speed``
+        the replica's fetch, about 1,250 ps in a 1,666 ps cycle.                        takes the latency from its own parameter.
+   18   The closure of case 17 is not shown. A port register clocked at       medium    Port budgets count from a virtual clock at the partition's median   ``make pnr`` on ``aq_capture_flat``
+        1,032 ps misses a 1,000 ps output budget however little logic                   insertion delay. The capture layout result is in the README.
+        follows it.
+   19   Wideband, T = 2, one all-zero block. Its correlations fall to         high      The exponent sum is held at -128 and 127. A hold sets the           ``wb_zero_block``, ``transform_corners``
+        exponent -171, which wraps to 85 in eight bits, and detect drops                saturation flag unless the first pass wrote only zeros.
+        the other block. The record says ZERO_POWER.
+   20   An impulse of value -1 at in_exp -128. Pass 0 writes only -1, its     low       None yet. The engine's sources start at -76 or above, so the case   None (README known issues)
+        bit count b is 0 as for zeros, and a held sum could go unflagged if             is not reachable from the ports.
+        the first-pass test looks at b instead of the written values.
+   21   The kernel multipliers of the transform span three pipeline stages    low       None. The extra stage is kept for timing margin.                    None (README known issues)
+        and a twiddle multiply adds two, where every multiplier is to span
+        two.
+   22   Documents still listed ``wb_zero_block`` as failing and gave the      low       Documents corrected.                                                None
+        old exponent ranges for the SATURATED exclusion.
+   ===  ====================================================================  ========  ==================================================================  ==========================================
