@@ -735,10 +735,30 @@ Each line is a failing test, a missed target or a feature not yet built.
   read registers.
 - The detect lane layout was stopped in detailed routing when it passed
   8 GB of memory, after meeting setup (+46.7 ps at WC) and hold after clock
-  tree synthesis, so it has no routed result. The radix-5 Winograd core,
-  the detect merge, the whole replica (38,391 cells) and the whole store
-  (53,033 cells at 800 points) have not been laid out. The host layout
-  predates the eight-bit CAP_BLOCKS field.
+  tree synthesis, so it has no routed result. The radix-5 Winograd core
+  failed hold at BC by 1.4 ps in its one run with the port clock latency
+  (five outputs, `out_re[19]` the worst), before the hold margin was raised
+  to 60 ps, and has not been run again. The detect merge, the whole replica
+  (38,391 cells) and the whole store (53,033 cells at 800 points) have not
+  been laid out. The host layout predates the eight-bit CAP_BLOCKS field,
+  and the eight partitions that passed before the port clock latency have
+  not been run with it.
+- The port clock latency of the layout constraints is one value for both
+  corners, the latest median arrival for setup and the earliest for hold.
+  Hold at WC therefore compares an input launched at the BC latency with a
+  register clocked at the WC latency, which asks for more hold delay on
+  inputs than the full design needs. A port whose register sits far from the
+  median of the partition's clock tree also gets a budget that does not
+  match its own clock.
+- The kernel multipliers of the transform span three pipeline stages, and a
+  twiddle multiply adds two more, where the requirement has every
+  multiplier span two. The replica and store multipliers span two.
+- The transform takes a first pass whose bit count b is 0 as a pass of
+  zeros when it decides whether a held exponent sum is exact. A first pass
+  that writes only the value -1 also has b = 0, so with an input exponent
+  near -128 a held sum on nonzero data would not set the saturation flag.
+  The engine's sources start at -76 or above, so the case cannot be reached
+  from the ports (design review, case 20).
 - Some logic is in no layout partition, because it shares a module with a
   larger sub-module or its partition was not run: the transform's
   sequencer, address generator, bank crossbar, banks and maximum tracker,
@@ -769,8 +789,15 @@ Each line is a failing test, a missed target or a feature not yet built.
   written by the radix-5 pass before it, which writes one of at least 2^14.5,
   so the shift is 0 only when b is exactly 15. That needs a radix-5 pass that
   does not grow its largest component, and no input from the ports has been
-  found that gives it. The bounds of the specification do not rule it out, so
-  the point is not excluded. Seven points are excluded as unreachable, with
+  found that gives it. A second search used a float64 model of the
+  narrowband passes on data blocks at the offset carrier word, where the
+  inputs are real multiples of {1, 3}, exhaustively over the sum row and by
+  hill climbing and annealing over the others. Its best input still left the
+  largest second-pass component 4 % above the value that gives b = 15
+  (8.33 against 8.0 input units), so every input tried gives b = 16. Code
+  and correlation inputs were shown to give b = 16 by their value sets. The
+  bounds of the specification do not rule the point out, so it is not
+  excluded. Seven points are excluded as unreachable, with
   the reasons in `dv/coverage/exclusions.txt`: the stall of R and B by the
   manager, a clipped stored component, the wideband 16-point pass with shift
   0, a negative shift of the first radix-5 pass (the sources give 0, 2 or 3),
