@@ -188,6 +188,10 @@ The group registers load only on a read, so ``rdata`` holds the last word
 read through writes and idle clocks, as in the behavioral model, which
 delays its read register by two clocks.
 
+The split removes the macro outputs from the paths to the port, but it has
+not yet been shown to close the capture at 600 MHz in layout. The README
+keeps the layout figures of the capture.
+
 2.6 Ports
 ---------
 

@@ -479,7 +479,7 @@ Each partition, its reason and the state of its layout are listed below.
 | --- | --- | --- | --- |
 | Sequencer | `aq_sequencer_flat`, `WIDEBAND=0` | whole unit | pass |
 | Host | `aq_host_flat`, `WIDEBAND=0` | whole unit, with the AXI ports | pass, RTL before the eight-bit CAP_BLOCKS |
-| Capture | `aq_capture_flat`, `WIDEBAND=0` | whole unit with its 40 snapshot macros, the only partition with fe_clk and the clock crossings | fails setup, two runs (see below) |
+| Capture | `aq_capture_flat`, `WIDEBAND=0` | whole unit with its 40 snapshot macros, the only partition with fe_clk and the clock crossings | fails, three runs, the third on the registered read path with setup -41.6 ps and hold -293.2 ps after global routing (see below) |
 | Replica carrier lane | `aq_replica_carrier` | one of five carrier NCO and wipe-off lanes | pass |
 | Transform twiddle multiplier | `aq_xf_cmul` | one of the four identical multipliers of the radix-5 kernel | pass |
 | Transform eight-point kernel | `aq_xf_p8` | the narrowband power-of-two kernel | pass |
@@ -657,11 +657,25 @@ latency from its parameter `SNAP_LATENCY` (Capture and replica units,
 sections 2.5 and 3.1). The first beat of a data transform leaves two clocks
 later, which adds four or five cycles per code per block to the narrowband
 search in `top_speed`, and the records that test writes are the same, word
-for word, as before the change. The capture has not been laid out or
-synthesized again since the change, and the port budgets are unchanged, so
-whether the partition meets setup is not known. The clock latency of its
-registers, 1,032 ps on the worst path against a port budget of about
-1,000 ps, still needs port budgets that allow for it.
+for word, as before the change.
+
+A third run of the capture (`make pnr`, `PNR_CORES=4`) took the registered
+read path and the port clock latency of the constraints. Its clock tree put
+the median register at 969.0 ps (late) and 666.6 ps (early), and those became
+the latency of the port clock. After the repair that follows global routing,
+with estimated parasitics, one setup path was left failing, by 41.6 ps at
+WC: `snap_req` to `snap_gnt`, a gate across the die between an input and an
+output port, which the default budgets of 40 % on each side leave 333 ps.
+In `aq_top` the request comes straight from a register of the replica's
+fetch, so that budget is smaller than the design's, but no override has
+been given for it. Hold on outputs was left failing by up to 293.2 ps
+(`ctl_oldest_epoch[18]` the worst) after 731 hold buffers. Those outputs
+leave registers that the tree clocks well ahead of the median, so the
+single port latency (see Known issues) asks far more hold delay of them
+than the design does. At that stage no path from the macros to
+`snap_rdata` failed, where the earlier runs failed by up to 964.5 ps. The
+run was still in detailed routing when these figures were written down, so
+it has no routed result.
 
 The detect lane met setup and hold after clock tree synthesis, with no
 global routing overflow, but its router grew past the memory allowed for
@@ -715,15 +729,15 @@ Each line is a failing test, a missed target or a feature not yet built.
 - Layout covers partitions only (see Layout). `aq_top` has not been laid
   out, so a path between units is timed only before placement, where the
   whole narrowband design has a setup margin of 144.3 ps.
-- The capture partition failed setup at 600 MHz in two layout runs on the
-  RTL before the snapshot read registers. Its best figure is a worst slack of
-  -964.5 ps at WC (504 failing endpoints, estimated parasitics) in the timing
-  repair after global routing, on paths from clk registers to output ports,
-  where the clock latency to the spread snapshot macros and the read
-  multiplexer to `snap_rdata` exceeded the port budget. The read data are now
-  registered twice after the macros, so that multiplexer no longer reaches a
-  port, but the capture has not been laid out since, and no constraint change
-  has been made for the clock latency of its registers (see Layout).
+- The capture partition fails at 600 MHz after three layout runs. Its best
+  figures come from the third, on the registered snapshot read path with the
+  port clock latency: after the repair that follows global routing, with
+  estimated parasitics, setup fails by 41.6 ps at WC on the port-to-port path
+  `snap_req` to `snap_gnt`, and hold fails by up to 293.2 ps on outputs
+  driven by registers that the tree clocks well ahead of its median. The
+  likely fixes are a port budget for `snap_req`, which comes straight from a
+  register of the replica's fetch, and port latencies that follow the clock
+  of each port's own register. Neither has been made (see Layout).
 - `make synth`, `make gate-reset` and `make gate-top` have not been run on
   the present RTL. Their figures are of the RTL before the snapshot read
   registers.
