@@ -25,10 +25,10 @@ target that measured it.
 | Transform | 88.75 dB and 86.74 dB SQNR, 5,374 and 26,150 cycles, at 5,000 and 20,000 points | `make ci` |
 | Search time, narrowband | 240,315 to 245,223 cycles per code per block for T = 1 to 17, and 265,102 for T = 64 on the RTL before the snapshot read registers | `make ci`, `make long` |
 | Detection, 200 scenarios at 40 dB-Hz | 99.50 % in both builds | `make nb-sweep-200`, `make wb-sweep-200` |
-| Coverage | 98.8 % of lines, 98.7 % of branches, 88 of 96 cover points hit and 7 excluded | entries `coverage` and `cover_points` of `make ci` |
+| Coverage | 98.8 % of lines, 98.8 % of branches, 88 of 96 cover points hit, 7 excluded and 1 not hit | entries `coverage` and `cover_points` of `make ci` |
 | Mutants | 30 of 30 killed | `make mutants` |
 | Synthesis at 600 MHz, before placement | +144.3 ps (narrowband) and +129.6 ps (wideband) worst setup slack, on the RTL before the snapshot read registers | `make synth`, `make synth SYN_BUILD=wb` |
-| Layout at 600 MHz | 9 of the 13 partitions pass, the capture failed setup by up to 964.5 ps on the RTL before the snapshot read registers and has not been run since, the detect lane was stopped in routing, and 2 were not run (see Known issues) | `make pnr` |
+| Layout at 600 MHz | with the port clock latency of the present constraints, the detect cell sum passes, the Winograd core fails hold by 1.4 ps and the capture fails setup by 41.6 ps and hold by 293.2 ps after global routing; 8 partitions passed before that change, and the detect lane, detect merge, whole replica, whole store and wideband kernels have no routed result (see Layout and Known issues) | `make pnr` |
 | Gate level, netlists of the RTL before the change of the snapshot read path | reset from X passes on both netlists, `registers` and `basic` pass on the narrowband netlist, and `wb_registers` and `wb_basic` on the wideband netlist | `make gate-reset`, `make gate-top`, with `GATE_BUILD=wb` for the wideband netlist |
 
 ## Block diagram
@@ -134,31 +134,20 @@ trials. A
 listed known failure (`dv/known_failures.txt`) is reported as XFAIL on the
 closing lines and does not fail the run.
 
-`.ci/run` was timed in two clean clones of the same commit on an
-eight-core machine, one under `taskset -c 0,1` and one under
-`taskset -c 2-7`. On two cores it took 79 minutes (4,761 s), with 9,218 s
-of processor time in its tests. During its first 20 minutes two layouts and
-two short simulations ran on the other cores, and the six-core run then
-started and ran within it. On six cores `.ci/run` took 37 minutes
-(2,190 s), with 9,436 s of processor time. Eight cores were not measured
-alone.
-In both runs the entries `top_abort_waiting` and `top_zero_power` stopped at
-start on an argument error of the runner, fixed after, so their processor
-time (about 95 s in an earlier run) is missing from these figures. On six
-cores `top_wb_schedule` started last, after 36 minutes, and then ran alone;
-it has since moved to the head of the list. The same suite before the
-narrowband sweep left `make ci` took 96 minutes (5,752 s, 11,217 s of
-processor time) on two cores.
+`.ci/run` was last run in a clean clone on the eight-core machine, with
+`CI=true` and an empty `HOME`. It took 26 minutes 47 seconds, and the
+runner reported 1,598 s of wall time and 9,671 s of processor time in its
+tests: 81 passed, none failed, and the two known failures `top_clip_reuse`
+and `cover_points` failed as listed. It was not alone on the machine. A
+layout with four threads and two synthesis runs of one core each ran beside
+it for the whole run, so the time on eight free cores is not known, and is
+expected to be shorter.
 
-These timings predate the entries `top_sparse_spectra` (about 65 s of
-processor time) and `top_wb_zero_block` (about 160 s) and the stall counts
-of the memory model. After those changes every `top_`, `transform_` and
-`detect_` entry of `make test` but the sweeps and the runs on the models
-without coverage was run again with `dv/run_tests.py -j 2` on a shared
-machine, in 3,727 s with 7,228 s of processor time. All passed apart from
-the three known failures, and `coverage` and `cover_points` gave the
-coverage figures above. The lint, elaboration, proof and wrapper entries
-were not run again.
+The two-core time was last measured on an earlier commit, in a clean clone
+under `taskset -c 0,1`: 79 minutes (4,761 s), with 9,218 s of processor
+time in its tests. The present suite takes 5 % more processor time, which
+puts a two-core run at about 83 minutes. That has not been measured. An
+earlier six-core run of that commit took 37 minutes (2,190 s).
 
 `make -j3 wb-sweep-200` runs the wideband sweep over the 200 trials of the
 requirement. The trials are drawn in five groups of 40, and the first group
