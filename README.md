@@ -730,12 +730,11 @@ Each line is a failing test, a missed target or a feature not yet built.
 - `make synth`, `make gate-reset` and `make gate-top` have not been run on
   the present RTL. Their figures are of the RTL before the snapshot read
   registers.
-- Not every entry of `make ci` has run on the present RTL. Lint,
-  elaboration, the shared wrapper tests, `transform_reduced` and the
-  top-level tests of capture, reset, residency, `basic`, `wb_basic` and
-  `speed` have run and pass. The coverage, cover point and mutant figures,
-  `make long` and the detection sweeps are of the RTL before the snapshot
-  read registers.
+- `make long`, `make nb-sweep-200`, `make wb-sweep-200` and `make mutants`
+  have not been run on the present RTL, which registers the snapshot read
+  data and holds the transform's exponent sum. Their figures (the T = 64
+  speed run, the detection rates and the 30 killed mutants) are of the RTL
+  before those changes. Every entry of `make ci` has run on it.
 - The detect lane layout was stopped in detailed routing when it passed
   8 GB of memory, after meeting setup (+46.7 ps at WC) and hold after clock
   tree synthesis, so it has no routed result. The radix-5 Winograd core
@@ -815,9 +814,10 @@ Each line is a failing test, a missed target or a feature not yet built.
   which would otherwise not finish well inside its time on two cores.
   `make nb-sweep-200` runs it, and CI does not check the narrowband
   detection rate on each landing.
-- `.ci/run` took 37 minutes on six cores, against the aim of about 30 on
-  eight, and 79 minutes on two (see Build and test). Its time on eight cores
-  alone has not been measured.
+- `.ci/run` took 27 minutes on eight cores that it shared with a layout and
+  two synthesis runs, and 79 minutes on two cores for an earlier suite with
+  5 % less processor time (see Build and test). Its time on eight free cores
+  and the two-core time of the present suite have not been measured.
 - The mutant runs are not part of `make ci`. The 30 rows and their 16
   baselines rebuild and rerun whole tests, which would take `make ci` past its
   time on two cores. `make mutants` runs them (30 of 30 killed in its last
