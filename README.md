@@ -24,9 +24,9 @@ target that measured it.
 | Tests | every entry of `make ci` passes, apart from the known failures `top_clip_reuse` and `cover_points` | `make ci` |
 | Transform | 88.75 dB and 86.74 dB SQNR, 5,374 and 26,150 cycles, at 5,000 and 20,000 points | `make ci` |
 | Search time, narrowband | 240,315 to 245,223 cycles per code per block for T = 1 to 17, and 265,102 for T = 64 on the RTL before the snapshot read registers | `make ci`, `make long` |
-| Detection, 200 scenarios at 40 dB-Hz | 99.50 % in both builds | `make nb-sweep-200`, `make wb-sweep-200` |
+| Detection, 200 scenarios at 40 dB-Hz | 99.50 % in both builds, on the RTL before the snapshot read registers | `make nb-sweep-200`, `make wb-sweep-200` |
 | Coverage | 98.8 % of lines, 98.8 % of branches, 88 of 96 cover points hit, 7 excluded and 1 not hit | entries `coverage` and `cover_points` of `make ci` |
-| Mutants | 30 of 30 killed | `make mutants` |
+| Mutants | 30 of 30 killed, on the RTL before the snapshot read registers | `make mutants` |
 | Synthesis at 600 MHz, before placement | +120.5 ps (narrowband, RTL before the held exponent sum) and +129.6 ps (wideband, RTL before the snapshot read registers) worst setup slack | `make synth`, `make synth SYN_BUILD=wb` |
 | Layout at 600 MHz | with the port clock latency of the present constraints, the detect cell sum passes, the Winograd core fails hold by 1.4 ps and the capture fails setup by 41.6 ps and hold by 293.2 ps after global routing; 8 partitions passed before that change, and the detect lane, detect merge, whole replica, whole store and wideband kernels have no routed result (see Layout and Known issues) | `make pnr` |
 | Gate level, netlists of the RTL before the change of the snapshot read path | reset from X passes on both netlists, `registers` and `basic` pass on the narrowband netlist, and `wb_registers` and `wb_basic` on the wideband netlist | `make gate-reset`, `make gate-top`, with `GATE_BUILD=wb` for the wideband netlist |
