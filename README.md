@@ -27,7 +27,7 @@ target that measured it.
 | Detection, 200 scenarios at 40 dB-Hz | 99.50 % in both builds, on the RTL before the snapshot read registers | `make nb-sweep-200`, `make wb-sweep-200` |
 | Coverage | 98.8 % of lines, 98.8 % of branches, 88 of 96 cover points hit, 7 excluded and 1 not hit | entries `coverage` and `cover_points` of `make ci` |
 | Mutants | 30 of 30 killed, on the RTL before the snapshot read registers | `make mutants` |
-| Synthesis at 600 MHz, before placement | +120.5 ps (narrowband, RTL before the held exponent sum) and +129.6 ps (wideband, RTL before the snapshot read registers) worst setup slack | `make synth`, `make synth SYN_BUILD=wb` |
+| Synthesis at 600 MHz, before placement | +30.8 ps (narrowband) and +129.6 ps (wideband, RTL before the snapshot read registers and the held exponent sum) worst setup slack | `make synth`, `make synth SYN_BUILD=wb` |
 | Layout at 600 MHz | with the port clock latency of the present constraints, the detect cell sum passes, the Winograd core fails hold by 1.4 ps and the capture fails setup by 41.6 ps and hold by 293.2 ps after global routing; 8 partitions passed before that change, and the detect lane, detect merge, whole replica, whole store and wideband kernels have no routed result (see Layout and Known issues) | `make pnr` |
 | Gate level, netlists of the RTL before the change of the snapshot read path | reset from X passes on both netlists, `registers` and `basic` pass on the narrowband netlist, and `wb_registers` and `wb_basic` on the wideband netlist | `make gate-reset`, `make gate-top`, with `GATE_BUILD=wb` for the wideband netlist |
 
@@ -236,11 +236,9 @@ defined. `SYN_BUILD` selects the narrowband (`nb`, the default) or wideband
 
 The figures below are from `make synth` and `make synth SYN_BUILD=wb` on the
 full-size designs, before placement, with ideal clocks. The narrowband run
-is of the RTL with the registered snapshot read data but before the
-transform's held exponent sum, which registers the input exponent and shift
-of a transform and adds two comparisons to its exponent adder. The wideband
-run is of the RTL before both changes. Neither build has been synthesized
-from the present RTL. Paths from the reset ports are left out of the setup
+is of the present RTL. The wideband run is of the RTL before the registered
+snapshot read data and the transform's held exponent sum, and the wideband
+build has not been synthesized from the present RTL. Paths from the reset ports are left out of the setup
 figures, because placement buffers the reset nets. An earlier narrowband run
 missed 600 MHz by 2,096 ps, mostly on the detect lane index, the transform
 multipliers and the store bank enables, and those paths were then pipelined
@@ -248,19 +246,21 @@ or duplicated.
 
 | Figure | Narrowband, `make synth` | Wideband, `make synth SYN_BUILD=wb` | Target |
 | --- | --- | --- | --- |
-| Standard cells | 374,682 | 385,296 | none |
+| Standard cells | 374,790 | 385,296 | none |
 | Macros | 405 (85 fakeram7_2048x39, 320 fakeregfile_128x64) | 413 (90 fakeram7_2048x39, 323 fakeregfile_128x64) | none |
-| Area | 429,493 um2 (macros 377,780 um2) | 449,357 um2 (macros 395,557 um2) | none |
-| Worst setup slack at 600 MHz | +120.5 ps | +129.6 ps | 0 ps or better |
+| Area | 429,506 um2 (macros 377,780 um2) | 449,357 um2 (macros 395,557 um2) | none |
+| Worst setup slack at 600 MHz | +30.8 ps | +129.6 ps | 0 ps or better |
 | Setup TNS | 0 ps, no failing endpoint | 0 ps, no failing endpoint | 0 ps |
 | Worst hold slack, fast corner, ideal clocks | -6.8 ps | -6.8 ps | repaired in layout |
-| Run time and peak memory | 41 min, 2.0 GB | 35 min, 2.2 GB | none |
+| Run time and peak memory | 53 min, 2.0 GB | 35 min, 2.2 GB | none |
 
 Run times are wall-clock times on a shared eight-core machine, each run on
 one core that it shared with other jobs. The reset ports, left out above,
-have a worst setup slack of +60.3 ps (narrowband) and +19.5 ps (wideband)
-before placement buffers their nets. The narrowband run before the
-registered snapshot read gave 373,164 cells and +144.3 ps.
+have a worst setup slack of +61.4 ps (narrowband) and +19.5 ps (wideband)
+before placement buffers their nets. Earlier narrowband runs gave 373,164
+cells and +144.3 ps before the registered snapshot read, and 374,682 cells
+and +120.5 ps with it but before the held exponent sum, so the held sum
+took 89.7 ps of the margin. The report does not name the new worst path.
 
 ## Gate-level simulation
 
@@ -720,8 +720,7 @@ Each line is a failing test, a missed target or a feature not yet built.
   others catch such an input through the record tolerances alone.
 - Layout covers partitions only (see Layout). `aq_top` has not been laid
   out, so a path between units is timed only before placement, where the
-  whole narrowband design had a setup margin of 120.5 ps on the RTL with
-  the registered snapshot read (see Synthesis).
+  whole narrowband design has a setup margin of 30.8 ps (see Synthesis).
 - The capture partition fails at 600 MHz after three layout runs. Its best
   figures come from the third, on the registered snapshot read path with the
   port clock latency: after the repair that follows global routing, with
@@ -731,10 +730,12 @@ Each line is a failing test, a missed target or a feature not yet built.
   likely fixes are a port budget for `snap_req`, which comes straight from a
   register of the replica's fetch, and port latencies that follow the clock
   of each port's own register. Neither has been made (see Layout).
-- `make synth` has not been run on the present RTL. The narrowband figures
-  are of the RTL with the registered snapshot read but before the held
-  exponent sum, and the wideband figures, like both gate-level netlists, of
-  the RTL before either change.
+- `make synth SYN_BUILD=wb` has not been run on the present RTL. The
+  wideband figures, like both gate-level netlists, are of the RTL before the
+  registered snapshot read and the held exponent sum. The narrowband build
+  of the present RTL meets 600 MHz before placement by only 30.8 ps, down
+  from 120.5 ps before the held exponent sum, and its worst path has not
+  been looked at.
 - `make long`, `make nb-sweep-200`, `make wb-sweep-200` and `make mutants`
   have not been run on the present RTL, which registers the snapshot read
   data and holds the transform's exponent sum. Their figures (the T = 64
