@@ -259,8 +259,8 @@ one core that it shared with other jobs. The reset ports, left out above,
 have a worst setup slack of +61.4 ps (narrowband) and +19.5 ps (wideband)
 before placement buffers their nets. Earlier narrowband runs gave 373,164
 cells and +144.3 ps before the registered snapshot read, and 374,682 cells
-and +120.5 ps with it but before the held exponent sum, so the held sum
-took 89.7 ps of the margin. The report does not name the new worst path.
+and +120.5 ps with it but before the held exponent sum, the only RTL
+change between those two runs. The report does not name the new worst path.
 
 ## Gate-level simulation
 
