@@ -251,18 +251,6 @@ def check_case(outcome, case):
 # -----------------------------------------------------------------------------
 # Self-test on made-up transforms
 # -----------------------------------------------------------------------------
-class _Outcome:
-    def __init__(self):
-        self.failures = []
-        self.notes = []
-
-    def fail(self, text):
-        self.failures.append(text)
-
-    def note(self, text):
-        self.notes.append(text)
-
-
 def _report(searches):
     # searches: (prn, correlation outputs) with outputs a list of (re, im, out_exp)
     report = SimpleNamespace(sequence=[], finished={}, outputs={})
@@ -297,7 +285,7 @@ def _job(blocks, prn, result, seq, status=model.OK):
     return job
 
 
-def self_test():
+def self_test(new_outcome):
     problems = []
     build = model.build_of(False)
     detect_build = DETECT_BUILDS[False]
@@ -323,7 +311,7 @@ def self_test():
     # An aborted job with an empty search, then the OK job
     aborted = _job(1, 9, None, 0, model.ABORTED)
     good = _job(blocks, 7, result, 1)
-    probe = _Outcome()
+    probe = new_outcome()
     if check(probe, "self-test", [aborted, good], report, [], build) != 1 or probe.failures:
         problems.append("exact check self-test fails a correct record: %s" % probe.failures)
 
@@ -331,26 +319,26 @@ def self_test():
     for name, field, _ in FIELDS:
         job = _job(blocks, 7, result, 1)
         setattr(job.record, field, getattr(job.record, field) + 1)
-        probe = _Outcome()
+        probe = new_outcome()
         check(probe, "self-test", [aborted, job], report, [], build)
         if not any(" %s " % name in line for line in probe.failures):
             problems.append("exact check self-test passes a wrong %s" % name)
     job = _job(blocks, 7, result, 1)
     job.record.peak_cell = 36
-    probe = _Outcome()
+    probe = new_outcome()
     check(probe, "self-test", [aborted, job], report, [], build)
     if not any("PEAK_CELL 36, reference 5" in line for line in probe.failures):
         problems.append("exact check self-test passes the higher cell of a tie")
     job = _job(blocks, 7, result, 1)
     job.record.flags ^= model.FLAG_DETECT
-    probe = _Outcome()
+    probe = new_outcome()
     check(probe, "self-test", [aborted, job], report, [], build)
     if not any("DETECT" in line for line in probe.failures):
         problems.append("exact check self-test passes a wrong DETECT")
 
     # A job whose search is missing or short must fail
     for searches_given in ([(9, [])], [(9, []), (7, outputs[:-1])]):
-        probe = _Outcome()
+        probe = new_outcome()
         short = _report(searches_given)
         check(probe, "self-test", [aborted, _job(blocks, 7, result, 1)], short, [], build)
         if not probe.failures:

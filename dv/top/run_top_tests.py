@@ -989,7 +989,7 @@ def test_model(ctx):
             outcome.fail("%s: zero input" % build.name)
     check_checker(ctx, outcome)
     check_schedule_model(outcome)
-    for problem in exact.self_test():
+    for problem in exact.self_test(lambda: Outcome("exact check self-test")):
         outcome.fail(problem)
     return outcome
 
