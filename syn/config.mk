@@ -33,6 +33,9 @@ export SDC_FILE           = $(SYN_HOME)/constraints.sdc
 export AQ_CLK_PERIOD      = $(SYN_CLK_PERIOD)
 export AQ_FE_CLK_PERIOD   = $(SYN_FE_PERIOD)
 
+# The constraints and the clock tree hook source syn/port_delays.tcl from here
+export AQ_SYN_HOME        = $(SYN_HOME)
+
 # -----------------------------------------------------------------------------
 # Synthesis
 # -----------------------------------------------------------------------------

@@ -11,12 +11,12 @@ set fe_clk_period $::env(AQ_FE_CLK_PERIOD)
 
 create_clock -name clk -period $clk_period [get_ports clk]
 
-# Ports of the engine domain are timed against a virtual copy of clk. Its
-# source latency stays at zero while clocks are ideal. After clock tree
-# synthesis syn/cts_io_latency.tcl sets it to the partition's own median
-# insertion delay, because the neighbouring units' registers sit behind a
-# tree of similar depth, and a budget from the ideal edge would otherwise
-# lose the whole insertion delay on every output.
+# Ports of the engine domain are timed against a virtual copy of clk while
+# clocks are ideal. After clock tree synthesis syn/cts_io_latency.tcl times
+# them from the clock's arrival at the partition's median register instead,
+# because the neighbouring units' registers sit behind a tree of similar
+# depth, and a budget from the ideal edge would otherwise lose the whole
+# insertion delay on every output.
 create_clock -name clk_io -period $clk_period
 
 set has_fe_clk [expr {[llength [get_ports -quiet fe_clk]] > 0}]
@@ -27,79 +27,17 @@ if {$has_fe_clk} {
 # -----------------------------------------------------------------------------
 # Port delays
 # -----------------------------------------------------------------------------
-# Every port is timed against the clock of its domain, and ports named fe_
-# belong to fe_clk. The outside logic gets 40 percent of a cycle. The minimum
-# delays are absolute, in picoseconds: inputs change no sooner than 100 ps
-# after the edge, and the receiver of an output needs 50 ps of hold.
-set input_max  0.40
-set output_max 0.40
-set input_min  100
-set output_min -50
+# The budgets are in syn/port_delays.tcl, which syn/cts_io_latency.tcl
+# sources again after clock tree synthesis. Here the engine-domain ports
+# count from the ideal edge of clk_io, and the front-end ports from fe_clk.
+source $::env(AQ_SYN_HOME)/port_delays.tcl
 
-proc port_domains {ports} {
-  set clk_ports {}
-  set fe_ports {}
-  foreach port $ports {
-    if {[string match fe_* [get_full_name $port]]} {
-      lappend fe_ports $port
-    } else {
-      lappend clk_ports $port
-    }
-  }
-  return [list $clk_ports $fe_ports]
-}
+aq_engine_delays clk_io "" $clk_period
 
-lassign [port_domains [all_inputs -no_clocks]] clk_inputs fe_inputs
-lassign [port_domains [all_outputs]] clk_outputs fe_outputs
-
-foreach {clock period inputs outputs} [list clk_io $clk_period $clk_inputs $clk_outputs \
-                                            fe_clk $fe_clk_period $fe_inputs $fe_outputs] {
-  if {[llength $inputs] > 0} {
-    set_input_delay -clock $clock -max [expr {$input_max * $period}] $inputs
-    set_input_delay -clock $clock -min $input_min $inputs
-  }
-  if {[llength $outputs] > 0} {
-    set_output_delay -clock $clock -max [expr {$output_max * $period}] $outputs
-    set_output_delay -clock $clock -min $output_min $outputs
-  }
-}
-
-# -----------------------------------------------------------------------------
-# Partition port budgets
-# -----------------------------------------------------------------------------
-# A partition laid out alone sees its neighbours only through the default
-# budgets above. Where a port is driven straight from a register, or ends in
-# a short path, in the full design, it gets that budget here instead, so the
-# logic inside keeps the share of the cycle that it has in aq_top.
-proc port_budget {ports input_fraction output_fraction} {
-  global clk_period
-  set inputs  [get_ports -quiet $ports -filter "direction == input"]
-  set outputs [get_ports -quiet $ports -filter "direction == output"]
-  if {[llength $inputs] > 0 && $input_fraction ne ""} {
-    set_input_delay -clock clk_io -max [expr {$input_fraction * $clk_period}] $inputs
-  }
-  if {[llength $outputs] > 0 && $output_fraction ne ""} {
-    set_output_delay -clock clk_io -max [expr {$output_fraction * $clk_period}] $outputs
-  }
-}
-
-switch -- $::env(DESIGN_NAME) {
-  aq_spectrum_store_flat {
-    # The read fields come straight from sequencer registers, and the read
-    # settings pass only the sequencer's source mux before the transform's
-    # exponent register.
-    port_budget {cmd_read_slot* cmd_read_shift*} 0.10 ""
-    port_budget {cmd_src_exp* cmd_read_sat} "" 0.25
-  }
-  aq_store_cmul {
-    # The operands and the shift amount come straight from the store's read
-    # registers
-    port_budget {x_re* x_im* c_re* c_im* amount*} 0.10 ""
-  }
-  aq_detect_result {
-    # The threshold ratio is a register of aq_detect, loaded at job start
-    port_budget {ratio*} 0.10 ""
-  }
+if {$has_fe_clk} {
+  lassign [aq_port_domains [all_inputs -no_clocks]] engine_inputs fe_inputs
+  lassign [aq_port_domains [all_outputs]] engine_outputs fe_outputs
+  aq_default_delays fe_clk "" $fe_clk_period $fe_inputs $fe_outputs
 }
 
 # -----------------------------------------------------------------------------
