@@ -10,11 +10,12 @@
 # Every port is timed against the clock of its domain, and ports named fe_
 # belong to fe_clk. The outside logic gets 40 percent of a cycle. The minimum
 # delays are absolute, in picoseconds: inputs change no sooner than 100 ps
-# after the edge, and the receiver of an output needs 50 ps of hold.
-set aq_input_max  0.40
-set aq_output_max 0.40
-set aq_input_min  100
-set aq_output_min -50
+# after the edge, and the receiver of an output needs 50 ps of hold. The
+# flow sources the hook inside a procedure, so these are named globals.
+set ::aq_input_max  0.40
+set ::aq_output_max 0.40
+set ::aq_input_min  100
+set ::aq_output_min -50
 
 proc aq_port_domains {ports} {
   set clk_ports {}
@@ -48,15 +49,14 @@ proc aq_delay_args {clock reference} {
 }
 
 proc aq_default_delays {clock reference period inputs outputs} {
-  global aq_input_max aq_output_max aq_input_min aq_output_min
   set args [aq_delay_args $clock $reference]
   if {[llength $inputs] > 0} {
-    set_input_delay {*}$args -max [expr {$aq_input_max * $period}] $inputs
-    set_input_delay {*}$args -min $aq_input_min $inputs
+    set_input_delay {*}$args -max [expr {$::aq_input_max * $period}] $inputs
+    set_input_delay {*}$args -min $::aq_input_min $inputs
   }
   if {[llength $outputs] > 0} {
-    set_output_delay {*}$args -max [expr {$aq_output_max * $period}] $outputs
-    set_output_delay {*}$args -min $aq_output_min $outputs
+    set_output_delay {*}$args -max [expr {$::aq_output_max * $period}] $outputs
+    set_output_delay {*}$args -min $::aq_output_min $outputs
   }
 }
 
