@@ -52,8 +52,11 @@ puts [format "io latency: engine ports count from %s, clock arrival %.1f ps late
 # -----------------------------------------------------------------------------
 # The flow's own repair after clock tree synthesis is skipped in config.mk,
 # because it would run before the delays above and buffer every input for
-# hold against an ideal port clock. The same steps run here instead.
+# hold against an ideal port clock. The same steps run here instead. Every
+# register-driven output needs a few hold buffers, which in a small partition
+# with many ports is more than the repair's default cap of 20 percent of the
+# instances, so the cap is raised.
 estimate_parasitics -placement
-repair_timing_helper
+repair_timing_helper -max_buffer_percent 60
 detailed_placement
 check_placement -verbose

@@ -9,12 +9,13 @@
 # -----------------------------------------------------------------------------
 # Every port is timed against the clock of its domain, and ports named fe_
 # belong to fe_clk. The outside logic gets 40 percent of a cycle. The minimum
-# delays are absolute, in picoseconds: inputs change no sooner than 100 ps
-# after the edge, and the receiver of an output needs 50 ps of hold. The
-# flow sources the hook inside a procedure, so these are named globals.
+# delays are absolute, in picoseconds, and make one contract across a
+# partition boundary: an output holds its value for 50 ps after the edge, and
+# an input is taken to change no sooner than 50 ps after it. The flow sources
+# the hook inside a procedure, so these are named globals.
 set ::aq_input_max  0.40
 set ::aq_output_max 0.40
-set ::aq_input_min  100
+set ::aq_input_min  50
 set ::aq_output_min -50
 
 proc aq_port_domains {ports} {
