@@ -703,9 +703,10 @@ Seven points cannot be reached from the ports and are listed in
                                   or 3
    cp_xf_pass_saturated           Only the first pass can clip, and the source scaling keeps it at
                                   491,529 or less, against the clip at 524,287
-   cp_record_flag_saturated       No transform or stored spectrum clips, src_exp stays in -119 to
-                                  25, a power word is below 2^23, and a correlation with a nonzero
-                                  output ends at an exponent of at most 44
+   cp_record_flag_saturated       No transform or stored spectrum clips, src_exp of nonzero spectra
+                                  stays in -79 to 33, a correlation with a nonzero output ends at an
+                                  exponent of at most 56, the exponent held at -128 for an all-zero
+                                  block sets no flag, and a power word is below 2^23
    =============================  ==================================================================
 
 The stall of the R and B channels by the memory is covered by
@@ -717,7 +718,9 @@ The coverage specification gives the bounds of the first two. A power word
 is at most 50 x 2^17, because the last pass is radix-5 without twiddles and
 leaves every output below 5 sqrt(2) x 2^16 in magnitude, so 64 blocks sum to
 less than 2^29. A clipped record mantissa needs a transform exponent above
-57, and a correlation with a nonzero output ends at most at 25 + 3 + 16.
+57, and a correlation with a nonzero output ends at most at 33 + 3 + 20. The
+correlations of an all-zero block are held at -128, which the transform
+flags only when its first pass wrote a nonzero value.
 
 One point of a build where it applies is not reached: the 8-point pass with
 shift 0. Its shift is 4 + b - 19, where b is the bit length of the largest
@@ -995,7 +998,9 @@ the resolution and the gap after the wipe-off and after the last stage. Both
 misses are near-ties. In both, the wipe-off input moves the gap most, through
 the phase rounding of the 1,024-entry carrier table that the specification
 prescribes, and each later stage moves it by no more than about the
-resolution. Neither miss points to an arithmetic fault of the design.
+resolution. Neither miss points to an arithmetic fault of the design. Both
+runs were made on the RTL before the registered snapshot read and the held
+exponent sum of the transform.
 
 .. table:: Table 16. Misses
 
