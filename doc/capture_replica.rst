@@ -159,9 +159,10 @@ front-end rates of the specification the writer takes at most one clock in
 240. ``rvalid`` and ``rdata`` come exactly four clocks after a granted
 clock, a latency that ``aq_pkg`` gives as ``SNAP_READ_LATENCY``. The request
 is registered before the RAM, and the RAM wrapper ``aq_ram_sp`` is built with
-``READ_LATENCY`` 3, so the read data pass two registers after the RAM and the
-port is driven from a register. The other RAMs of the design keep
-``READ_LATENCY`` 1.
+``READ_LATENCY`` 3 (``SNAP_RAM_LATENCY``), so the read data pass two
+registers after the RAM and the port is driven from a register. The other RAMs of the design, behind
+``aq_ram_sp`` with its default ``READ_LATENCY`` of 1 or behind
+``aq_ram_1r1w``, return their data one clock after the read.
 
 On ASAP7 the snapshot maps to 20 rows of two 2,048 x 39 macros. In the layout
 of the capture partition (``make pnr``) the read path through a multiplexer
