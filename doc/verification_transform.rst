@@ -60,7 +60,8 @@ its checks. A failed check is printed with its cycle, and the run stops after
    ``out_exp``                  Taken at the first output beat and unchanged until the first
                                 output beat of the next transform
    ``done_sat``                 Taken at ``done`` and unchanged until the next ``start``
-   ``ready`` after ``done``     High in the cycle after ``done``
+   ``ready`` after ``done``     High in the cycle after ``done``, unless a start was taken in
+                                the ``done`` cycle
    Watchdog                     The run fails after 4 N + 1,000 cycles without a start, an
                                 input beat, an output beat or ``done`` while a transform is
                                 open or the driver waits for ``ready``
