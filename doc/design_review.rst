@@ -91,9 +91,9 @@ did show and the two faults that led to the changes.
    19   Wideband, T = 2, one all-zero block. Its correlations fall to         high      The exponent sum is held at -128 and 127. A hold sets the           ``wb_zero_block``, ``transform_corners``
         exponent -171, which wraps to 85 in eight bits, and detect drops                saturation flag unless the first pass wrote only zeros.
         the other block. The record says ZERO_POWER.
-   20   An impulse of value -1 at in_exp -128. Pass 0 writes only -1, its     low       None yet. The engine's sources start at -76 or above, so the case   None (README known issues)
-        bit count b is 0 as for zeros, and the transform takes b = 0 as a               is not reachable from the ports.
-        pass of zeros, so a held sum goes unflagged.
+   20   An impulse of value -1 at in_exp -128. Pass 0 writes only -1, its     low       None yet. Code and data transforms are never held, and a nonzero    None (README known issues)
+        bit count b is 0 as for zeros, and the transform takes b = 0 as a               correlation input makes pass 0 write a component of 2^12 or more,
+        pass of zeros, so a held sum goes unflagged.                                    so the case is not reachable from the ports.
    21   The kernel multipliers of the transform span three pipeline stages    low       None. The extra stage is kept for timing margin.                    None (README known issues)
         and a twiddle multiply adds two, where every multiplier is to span
         two.
