@@ -206,10 +206,8 @@ model's.
 The run of Table 6 was made on the RTL before the registered snapshot read
 and the held exponent sum of the transform, and ``make mutants`` has not been
 run on the present RTL. The registered snapshot read moved the statement of
-row 20 up one line, to line 225 of ``aq_capture.sv``, while Table 6 and
-``mutants.tsv`` still give line 226. ``scripts/mutants.py`` plants a row on
-the only line that holds its old text when the recorded line does not, so
-the row still applies.
+row 20 up one line, to line 225 of ``aq_capture.sv``, which ``mutants.tsv``
+now gives. Table 6 keeps line 226, where the row stood in that run.
 
 .. table:: Table 6. Mutants and results
 
