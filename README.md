@@ -198,7 +198,7 @@ measured it.
 | Bank-conflict freedom of every pass type, 8 x 25, 8 x 125, 32 x 25 | proved, k-induction | proof | `formal_transform` |
 | Ordered, exactly-once job records (job intake unit, abstract neighbours) | proved, k-induction | proof | `formal_sequencer` |
 | OK records of the top-level tests against the detect reference on the recorded correlation outputs | equal in every field | bit-exact | `top_` entries of `make ci`, both builds |
-| Line and branch coverage of the RTL, whole design | 98.8 % and 98.7 % | 90 % | `coverage` |
+| Line and branch coverage of the RTL, whole design | 98.8 % and 98.8 % | 90 % | `coverage` |
 | Lowest unit coverage (host lines, store branches) | 96.9 % and 96.6 % | 90 % | `coverage` |
 | Cover points of the test plan hit in every build where they apply | 88 of 96, 7 excluded as unreachable, 1 not hit (known issues) | every point | `cover_points` |
 | Mutants killed, 30 rows over every unit, half in control logic | 30 of 30, none waived | every row killed or waived, at most two waived | `make mutants` |
@@ -210,7 +210,7 @@ sweeps follow every miss through the design's stages and print the model's
 gap between the two positions and the resolution that the rounding of the
 stored spectra and of the power word gives there. Both misses are near-ties,
 with gaps below three times that resolution, and in both the carrier table's
-phase rounding in the wipe-off moves the gap most. Section 8 of
+phase rounding in the wipe-off moves the gap most. Section 9 of
 `doc/verification_top.rst` gives the method and the figures. The narrowband
 figures come from a rerun of the sweep part that holds snapshot 3011
 (`top_sweep.4`, 838 CPU-seconds for its 48 trials).
@@ -765,8 +765,9 @@ Each line is a failing test, a missed target or a feature not yet built.
   zeros when it decides whether a held exponent sum is exact. A first pass
   that writes only the value -1 also has b = 0, so with an input exponent
   near -128 a held sum on nonzero data would not set the saturation flag.
-  The engine's sources start at -76 or above, so the case cannot be reached
-  from the ports (design review, case 20).
+  Code and data transforms are never held, and a nonzero correlation input
+  makes the first pass write a component of at least 2^12, so the case
+  cannot be reached from the ports (design review, case 20).
 - Some logic is in no layout partition, because it shares a module with a
   larger sub-module or its partition was not run: the transform's
   sequencer, address generator, bank crossbar, banks and maximum tracker,
