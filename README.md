@@ -27,7 +27,7 @@ target that measured it.
 | Detection, 200 scenarios at 40 dB-Hz | 99.50 % in both builds, on the RTL before the snapshot read registers | `make nb-sweep-200`, `make wb-sweep-200` |
 | Coverage | 98.8 % of lines, 98.8 % of branches, 88 of 96 cover points hit, 7 excluded and 1 not hit | entries `coverage` and `cover_points` of `make ci` |
 | Mutants | 30 of 30 killed, on the RTL before the snapshot read registers | `make mutants` |
-| Synthesis at 600 MHz, before placement | +30.8 ps (narrowband) and +129.6 ps (wideband, RTL before the snapshot read registers and the held exponent sum) worst setup slack | `make synth`, `make synth SYN_BUILD=wb` |
+| Synthesis at 600 MHz, before placement | +30.8 ps (narrowband) and +113.6 ps (wideband) worst setup slack | `make synth`, `make synth SYN_BUILD=wb` |
 | Layout at 600 MHz | with the port clock latency of the present constraints, the detect cell sum passes, the Winograd core fails hold by 1.4 ps and the capture fails setup by 41.6 ps and hold by 293.2 ps after global routing; 8 partitions passed before that change, and the detect lane, detect merge, whole replica, whole store and wideband kernels have no routed result (see Layout and Known issues) | `make pnr` |
 | Gate level, netlists of the RTL before the change of the snapshot read path | reset from X passes on both netlists, `registers` and `basic` pass on the narrowband netlist, and `wb_registers` and `wb_basic` on the wideband netlist | `make gate-reset`, `make gate-top`, with `GATE_BUILD=wb` for the wideband netlist |
 
@@ -235,32 +235,37 @@ defined. `SYN_BUILD` selects the narrowband (`nb`, the default) or wideband
 `build/syn/aq_top_wb`. Synthesis is not part of `make ci`.
 
 The figures below are from `make synth` and `make synth SYN_BUILD=wb` on the
-full-size designs, before placement, with ideal clocks. The narrowband run
-is of the present RTL. The wideband run is of the RTL before the registered
-snapshot read data and the transform's held exponent sum, and the wideband
-build has not been synthesized from the present RTL. Paths from the reset ports are left out of the setup
-figures, because placement buffers the reset nets. An earlier narrowband run
-missed 600 MHz by 2,096 ps, mostly on the detect lane index, the transform
-multipliers and the store bank enables, and those paths were then pipelined
-or duplicated.
+full-size designs of the present RTL, before placement, with ideal clocks.
+Paths from the reset ports are left out of the setup figures, because
+placement buffers the reset nets. An earlier narrowband run missed 600 MHz by
+2,096 ps, mostly on the detect lane index, the transform multipliers and the
+store bank enables, and those paths were then pipelined or duplicated.
 
 | Figure | Narrowband, `make synth` | Wideband, `make synth SYN_BUILD=wb` | Target |
 | --- | --- | --- | --- |
-| Standard cells | 374,790 | 385,296 | none |
+| Standard cells | 374,790 | 387,007 | none |
 | Macros | 405 (85 fakeram7_2048x39, 320 fakeregfile_128x64) | 413 (90 fakeram7_2048x39, 323 fakeregfile_128x64) | none |
-| Area | 429,506 um2 (macros 377,780 um2) | 449,357 um2 (macros 395,557 um2) | none |
-| Worst setup slack at 600 MHz | +30.8 ps | +129.6 ps | 0 ps or better |
+| Area | 429,506 um2 (macros 377,780 um2) | 449,586 um2 (macros 395,557 um2) | none |
+| Worst setup slack at 600 MHz | +30.8 ps | +113.6 ps | 0 ps or better |
 | Setup TNS | 0 ps, no failing endpoint | 0 ps, no failing endpoint | 0 ps |
 | Worst hold slack, fast corner, ideal clocks | -6.8 ps | -6.8 ps | repaired in layout |
-| Run time and peak memory | 53 min, 2.0 GB | 35 min, 2.2 GB | none |
+| Synthesis run time and peak memory | 48 min, 2.0 GB | 52 min, 2.2 GB | none |
 
-Run times are wall-clock times on a shared eight-core machine, each run on
-one core that it shared with other jobs. The reset ports, left out above,
-have a worst setup slack of +61.4 ps (narrowband) and +19.5 ps (wideband)
-before placement buffers their nets. Earlier narrowband runs gave 373,164
-cells and +144.3 ps before the registered snapshot read, and 374,682 cells
-and +120.5 ps with it but before the held exponent sum, the only RTL
-change between those two runs. The report does not name the new worst path.
+Run times are the wall-clock times of the flow's synthesis step on a shared
+eight-core machine, each run on one core that it shared with other jobs. The
+reset ports, left out above, have a worst setup slack of +61.4 ps
+(narrowband) and +57.5 ps (wideband) before placement buffers their nets.
+
+The worst narrowband path runs in lane 3 of the store's conjugate product,
+from the read register `x_word` through the first stage of a multiplier to
+its `low_product` register, and the next eleven endpoints are in the same
+multipliers. The product lane alone meets the clock by +338.3 ps before
+placement and by +290.3 ps after routing (Layout). Earlier narrowband runs
+gave 373,164 cells and +144.3 ps before the registered snapshot read, and
+374,682 cells and +120.5 ps with it but before the held exponent sum of the
+transform. That change touched only the transform's sequencer, so the drop
+to +30.8 ps comes from a different mapping of the unchanged store
+multipliers, not from the new logic.
 
 ## Gate-level simulation
 
@@ -511,27 +516,41 @@ transform is timed only by `make synth` on `aq_top`, before placement,
 because `aq_top` has no layout.
 
 The budgets count from the clock edge at the neighbours' registers, which
-sit behind a clock tree as deep as the partition's own. The engine-domain
-ports are therefore timed against a virtual clock `clk_io` with the period
-of `clk`. While clocks are ideal its latency is zero. After clock tree
-synthesis the hook `syn/cts_io_latency.tcl` sets its source latency to the
-median insertion delay of the partition's clock pins, the latest arrival
-over both corners for setup and the earliest for hold, and then runs the
-timing repair that the flow would otherwise have run before the latency
-was known (`SKIP_CTS_REPAIR_TIMING`). The flow log prints the latency as
-`io latency:`. Without it, an output of a partition whose clock arrives
-500 ps late would keep only 500 ps of its 1,000 ps budget. The minimum
-delays stay as they were, so every output must now also hold 50 ps past
-the receiver's clock at the same latency, which costs hold buffers on
-outputs driven straight from a register. The period of `clk` is unchanged.
-Hold is repaired with a margin of 60 ps (`HOLD_SLACK_MARGIN`), because
-the extracted parasitics after routing took up to 31 ps from output paths
-that the repair had left at +30 ps on its estimates.
+sit behind a clock tree as deep as the partition's own. While clocks are
+ideal, the engine-domain ports are timed against a virtual clock `clk_io`
+with the period of `clk`. After clock tree synthesis the hook
+`syn/cts_io_latency.tcl` sets the same budgets again (both read them from
+`syn/port_delays.tcl`), now counted from the arrival of `clk` at the
+partition's median register clock pin (`-reference_pin`). OpenSTA takes that
+arrival from the built tree at each corner and for early and late paths
+alike, so setup and hold at WC and BC each see the port clock where the
+partition's own registers see theirs. The hook then runs the timing repair
+that the flow would otherwise have run before the budgets were known
+(`SKIP_CTS_REPAIR_TIMING`). The flow log prints the pin and its arrival as
+`io latency:`. The period of `clk` is unchanged.
 
-The partitions laid out before this change (sequencer, host, detect
+The minimum delays make one contract across a partition boundary: an output
+holds its value for 50 ps after the edge, and an input is taken to change
+no sooner than 50 ps after it. Hold is repaired with a margin of 60 ps
+(`HOLD_SLACK_MARGIN`), because the extracted parasitics after routing took
+up to 31 ps from output paths that the repair had left at +30 ps on its
+estimates. Every output driven straight from a register needs hold buffers
+for that, which in a small partition is more than the repair's default cap
+of 20 % of the instances, so the hook raises the cap to 60 %.
+
+An earlier form of the hook set a source latency on `clk_io` instead, the
+latest median arrival for setup and the earliest for hold. OpenSTA applies
+the late value to every late clock and the early one to every early clock,
+whatever the corner, so the difference between the WC and BC trees (303 ps
+in the capture) landed on every port path: the capture's port-to-port setup
+failure and its hold failures on outputs in the run below came from that.
+The Winograd core and the first cell sum run had that form as well.
+
+The partitions laid out before either form (sequencer, host, detect
 result, top-K list, twiddle multiplier, eight-point kernel, carrier lane and
-store product lane) were timed from the ideal edge with no such latency,
-and their figures below are of those runs. They have not been rerun.
+store product lane) were timed from the ideal edge with no clock latency on
+the ports, and their figures below are of those runs. They have not been
+rerun.
 
 ### Results
 
@@ -559,28 +578,30 @@ The table goes on with the smaller detect partitions.
 | Figure | Detect top-K list | Detect cell sum | Transform Winograd core |
 | --- | --- | --- | --- |
 | Result | pass | pass | fail, hold at BC |
-| Port clock latency, late and early | none | 133.9 ps, 67.2 ps | 229.8 ps, 137.4 ps |
-| Standard cells | 6,163 | 1,822 | 21,444 |
+| Port clock, late and early | ideal edge | median pin, 133.9 ps, 67.0 ps | `clk_io` latency, 229.8 ps, 137.4 ps |
+| Standard cells | 6,163 | 1,990 | 21,444 |
 | Macros | 0 | 0 | 0 |
-| Area, cells and macros | 859 um2 | 286 um2 | 3,102 um2 |
+| Area, cells and macros | 859 um2 | 298 um2 | 3,102 um2 |
 | Die area | 2,450 um2 | 811 um2 | 7,671 um2 |
-| Setup at WC, worst and TNS | +533.9 ps, 0.0 ps | +546.7 ps, 0.0 ps | +205.9 ps, 0.0 ps |
-| Setup at BC, worst and TNS | +770.1 ps, 0.0 ps | +745.4 ps, 0.0 ps | +527.8 ps, 0.0 ps |
-| Hold at WC, worst and TNS | +21.7 ps, 0.0 ps | +62.1 ps, 0.0 ps | +60.0 ps, 0.0 ps |
-| Hold at BC, worst and TNS | +49.6 ps, 0.0 ps | +13.6 ps, 0.0 ps | -1.4 ps, -4.4 ps (5 endpoints) |
-| Routed nets | 6,161 of 6,161 | 1,960 of 1,960 | 21,503 of 21,503 |
+| Setup at WC, worst and TNS | +533.9 ps, 0.0 ps | +595.3 ps, 0.0 ps | +205.9 ps, 0.0 ps |
+| Setup at BC, worst and TNS | +770.1 ps, 0.0 ps | +816.5 ps, 0.0 ps | +527.8 ps, 0.0 ps |
+| Hold at WC, worst and TNS | +21.7 ps, 0.0 ps | +70.3 ps, 0.0 ps | +60.0 ps, 0.0 ps |
+| Hold at BC, worst and TNS | +49.6 ps, 0.0 ps | +57.2 ps, 0.0 ps | -1.4 ps, -4.4 ps (5 endpoints) |
+| Routed nets | 6,161 of 6,161 | 2,128 of 2,128 | 21,503 of 21,503 |
 | Router DRC violations | 0 | 0 | 0 |
 | Ports with both delays | 454 (0 constant, 0 unconnected, 0 untimed) | 197 (0 constant, 0 unconnected, 0 untimed) | 470 (10 constant, 0 unconnected, 0 untimed) |
-| Run time and peak memory, `PNR_CORES=4` | see below | 6 min, 1.9 GB | 92 min, 7.6 GB |
+| Run time and peak memory | see below | 8 min, 2.2 GB, `PNR_CORES=5` | 92 min, 7.6 GB, `PNR_CORES=4` |
 
-The detect cell sum and the Winograd core were laid out with the port clock
-latency described under Port budgets of partitions, both with a hold margin
-of 30 ps. The Winograd core failed
-hold at BC by 1.4 ps on five outputs driven straight from registers
-(`out_re[19]` the worst), which the repair had left at +30 ps on estimated
-parasitics. The margin was then raised to 60 ps. The cell sum figures
-replace those of its earlier run without the port clock latency (+644.8 ps
-and +10.0 ps at WC).
+The detect cell sum was laid out with the port budgets counted from its
+median register pin, as described under Port budgets of partitions, and a
+hold margin of 60 ps. The repair after clock tree synthesis inserted 511
+hold buffers, which is why it has more cells than in its earlier runs
+(+546.7 ps and +13.6 ps at BC hold with a `clk_io` source latency and a 30 ps
+margin, and +644.8 ps and +10.0 ps at WC with no port clock latency). The
+Winograd core was laid out with the `clk_io` source latency and a hold
+margin of 30 ps. It failed hold at BC by 1.4 ps on five outputs driven
+straight from registers (`out_re[19]` the worst), which the repair had left
+at +30 ps on estimated parasitics.
 
 The table goes on with the transform, replica and store partitions.
 
@@ -730,12 +751,10 @@ Each line is a failing test, a missed target or a feature not yet built.
   likely fixes are a port budget for `snap_req`, which comes straight from a
   register of the replica's fetch, and port latencies that follow the clock
   of each port's own register. Neither has been made (see Layout).
-- `make synth SYN_BUILD=wb` has not been run on the present RTL. The
-  wideband figures, like both gate-level netlists, are of the RTL before the
-  registered snapshot read and the held exponent sum. The narrowband build
-  of the present RTL meets 600 MHz before placement by only 30.8 ps, down
-  from 120.5 ps before the held exponent sum, and its worst path has not
-  been looked at.
+- The narrowband build of the present RTL meets 600 MHz before placement by
+  only 30.8 ps, on a path through the first stage of a store product
+  multiplier (see Synthesis). Both gate-level netlists are of the RTL before
+  the registered snapshot read and the held exponent sum.
 - `make long`, `make nb-sweep-200`, `make wb-sweep-200` and `make mutants`
   have not been run on the present RTL, which registers the snapshot read
   data and holds the transform's exponent sum. Their figures (the T = 64
@@ -751,13 +770,6 @@ Each line is a failing test, a missed target or a feature not yet built.
   been laid out. The host layout predates the eight-bit CAP_BLOCKS field,
   and the eight partitions that passed before the port clock latency have
   not been run with it.
-- The port clock latency of the layout constraints is one value for both
-  corners, the latest median arrival for setup and the earliest for hold.
-  Hold at WC therefore compares an input launched at the BC latency with a
-  register clocked at the WC latency, which asks for more hold delay on
-  inputs than the full design needs. A port whose register sits far from the
-  median of the partition's clock tree also gets a budget that does not
-  match its own clock.
 - The kernel multipliers of the transform span three pipeline stages, and a
   twiddle multiply adds two more, where the requirement has every
   multiplier span two. The replica and store multipliers span two.
