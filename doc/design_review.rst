@@ -75,7 +75,8 @@ resets in mid-read and the speed budget for the first change, and the
 exponent fall of zero data, nonzero data near both bounds, zero and nonzero
 correlations in one cell, the store and detect ranges and the flag path for
 the second. They showed no functional fault. Table 2 keeps the faults they
-did show and the two faults that led to the changes.
+did show and the two faults that led to the changes. Case 23 came from the
+capture layout of case 18, read against the timing reports.
 
 .. table:: Table 2. Findings on later changes
 
@@ -99,4 +100,9 @@ did show and the two faults that led to the changes.
         two.
    22   Documents still listed ``wb_zero_block`` as failing and gave the      low       Documents corrected.                                                None
         old exponent ranges for the SATURATED exclusion.
+   23   Capture layout with the fix of case 18. The port clock's late         medium    Port budgets count from the clock's arrival at the partition's      ``make pnr`` on ``aq_detect_cell_sum``
+        latency comes from the WC tree and its early latency from the BC                median register pin (``-reference_pin``), which OpenSTA takes at    (pass), then the other partitions
+        tree, and OpenSTA applies the late value to every late clock at                 each corner. ``snap_req`` gets the budget of a register output.
+        both corners. ``snap_req`` to ``snap_gnt`` fails setup by 41.6 ps
+        and register outputs fail hold by up to 293.2 ps.
    ===  ====================================================================  ========  ==================================================================  ==========================================
