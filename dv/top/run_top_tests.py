@@ -991,6 +991,8 @@ def test_model(ctx):
     check_schedule_model(outcome)
     for problem in exact.self_test(lambda: Outcome("exact check self-test")):
         outcome.fail(problem)
+    for problem in top_tie_tests.self_test(sys.modules[__name__]):
+        outcome.fail(problem)
     return outcome
 
 
@@ -2423,6 +2425,11 @@ TESTS += top_cover_tests.tests(sys.modules[__name__])
 import top_wb_cover_tests  # noqa: E402
 
 TESTS += top_wb_cover_tests.tests(sys.modules[__name__])
+
+# Records decided by exact ties of nonzero powers
+import top_tie_tests  # noqa: E402
+
+TESTS += top_tie_tests.tests(sys.modules[__name__])
 
 
 class Context:
