@@ -334,13 +334,71 @@ test ``clip_reuse`` failed on both bugs it ran with only on its known issue.
 Every bug was caught by at least one test. Bugs 1, 2, 3 and 6 passed the
 float64 comparison in every test, and bug 5 passed it in ``disparate``. A tie
 decides a record only where the design's own values tie at the job's peak.
-Among the present tests that happens for the lane heads at indexes 800 and
+Among the tests of Table 7 that happens for the lane heads at indexes 800 and
 3,300 of ``peak_corners`` and on the all-zero grids of the wideband tests
-``zero_power`` and ``wb_zero_constant``. Bugs 2 and 6 therefore pass every
-narrowband test, and a tie rule broken only between nonzero values of two
-cells, or within one lane list, passes every top-level test. On the copies of
-bugs 2 and 6 the detect testbench entries ``detect_nb_200`` and
-``detect_wb_800`` failed on their tie jobs.
+``zero_power`` and ``wb_zero_constant``. Bugs 2 and 6 therefore passed every
+narrowband test of the table, and no test of the table has a tie of nonzero
+values between two cells or within one lane list. On the copies of bugs 2
+and 6 the detect testbench entries ``detect_nb_200`` and ``detect_wb_800``
+failed on their tie jobs.
+
+The tests ``ties``, ``wb_ties`` and ``wb_lane_ties`` of section 3.3 were
+written after these runs. They reach ties of nonzero powers between two cells
+and within one lane list, at the peak and for the second peak, in both
+builds. They have not been run on the copies of these bugs.
+
+3.3 Ties of nonzero powers
+--------------------------
+
+The tests ``ties``, ``wb_ties`` and ``wb_lane_ties`` give records that only
+the tie rule decides, with nonzero powers, in jobs of one block. They use two
+constructions.
+
+A block of period N2 = 625, searched with the even cells wiped off at 0 Hz,
+depends on n2 alone. The radix-5 passes before the power-of-two pass then
+give every n1 the same values, and the power-of-two pass gives exactly zero
+for every k1 but 0, so the stored data spectrum has bins only at multiples
+of N1. The correlation input of cell 20, whose shift is 0, is then nonzero
+only at multiples of N1, where n1 is 0. Every output of the power-of-two
+pass takes that one input, the passes after it repeat the same arithmetic
+for every k1, and output (k1, k2) is frequency (N2 k1 + N1 k2) mod N, so the
+powers of cell 20 repeat exactly every 625 points. The block holds the signs
+of the code folded onto one period, turned so that the peak falls at a
+chosen residue. The narrowband job with residue 100 ties the peak with index
+725 in lane 0, and the job with residue 500 ties the second peak at 1,125
+with index 1,750 in lane 1. The wideband job with residue 100 has seven tied
+values in lane 0, more than its list of four holds.
+
+The constant code has bin 0 alone, so each correlation input is one data bin
+times that code bin, and the correlation transform of it gives every index
+of the cell the same value. A real square wave of three cycles per block,
+searched at centre word 0, is wiped off with conjugate carriers at the two
+offsets, so in the model the data bin of cell 15 (odd) is the conjugate of
+that of cell 26 (even) and the two cells tie. In the design the two bins come
+from different transforms, so this tie is not exact by construction. It
+holds in the design's power words, after the rounding of the store, the
+scaling by the pair top and the power rounding. The even cells are searched
+first, so the lower cell of this tie is the one searched later.
+
+Each test takes the power words of every cell from the captured correlation
+outputs and checks that they tie where the model's values tie: the same tied
+cells at the peak, the same tied peak indexes and the same tied second
+indexes, with a nonzero peak. Where a job aims at a tie in a lane list, at
+least two tied values must lie in the lane of the peak or of the second
+peak. Model values within a relative 10^-9 of each other count as tied.
+PEAK_CELL, PEAK_INDEX and SECOND_INDEX must be the lowest cell and the lowest
+indexes of the model's ties. A tie that the design's powers do not reach
+fails the test, so a change of rounding that breaks one is reported. The
+test ``model`` runs these checks on made-up powers, where a missing cell,
+peak or second tie and the higher cell of a tie must fail.
+
+A single nonzero sample at the start of a wideband block gives both offsets
+the same wiped block and a constant data spectrum, so every cell has the same
+correlation. With a code of +1 and -1 chips that correlation has the same
+magnitude at every index in the model. In a trial run of that job the
+design's powers tied between cells, but the peak of cell 0 was a single
+index, because the stored code spectrum is rounded. The tests therefore use
+the constant code for the cell tie.
 
 4. Schedule and transform speed
 ===============================
@@ -560,6 +618,14 @@ reach fails that test.
                                                          of the cells is below 2^-19 of the largest
    All-zero block            wb_zero_block       WB      T = 2 with an all-zero block, record against    Correlations of the zero block with
                                                          the model                                       their exponent held at -128
+   Ties of nonzero powers    ties                NB      Cells 15 and 26 tied at every index, cell 20    Ties in the captured powers at the peak
+                                                         tied every 625 points with the peak at 100 and  and for the second peak, the same as the
+                                                         725 in lane 0, and with the second peak at      model's
+                                                         1,125 and 1,750 in lane 1, record positions by
+                                                         the tie rule on the model's ties (section 3.3)
+   Wideband ties             wb_ties,            WB      Cells 15 and 26 tied at every index, and cell   As ties
+                             wb_lane_ties                20 tied every 625 points with seven tied
+                                                         values in lane 0, as ties
    Every transform           every test          NB, WB  SQNR of 50 dB against ``numpy.fft.fft``, span   Code, data and correlation kinds
                                                          within the transform speed, transform
                                                          protocol, code and data inputs within 40 dB of
@@ -584,7 +650,8 @@ The tests ``abort_states``, ``wb_abort_states``, ``abort_early``,
 ``stored_after_wrap`` and ``sparse_spectra`` are in
 ``dv/top/top_cover_tests.py``.
 The tests ``wb_host_cover``, ``wb_capture_cover`` and ``wb_zero_block`` are in
-``dv/top/top_wb_cover_tests.py``. The first two each run the wideband versions
+``dv/top/top_wb_cover_tests.py``, and ``ties``, ``wb_ties`` and
+``wb_lane_ties`` in ``dv/top/top_tie_tests.py``. The first two each run the wideband versions
 of several of these narrowband tests in one simulation, with the shortest
 jobs that reach their points, because a wideband job takes about four times
 as long.

@@ -699,14 +699,19 @@ Each line is a failing test, a missed target or a feature not yet built.
   200 trials and passes.
 - The exact detect check of the top-level tests holds every OK record to the
   tie rule on the design's own correlation values, but a tie decides a
-  record only where those values tie at the job's peak. The present tests
-  reach that for two lane heads in `peak_corners` and on the all-zero grids
-  of the wideband tests `zero_power` and `wb_zero_constant`. A tie rule
-  broken only between nonzero values of two cells, or within one lane list,
-  therefore passes every top-level test, and a broken cell or lane-list tie
-  rule passes every narrowband test (deliberate test bugs 2 and 6 in
-  Anticosti-ACQ top-level verification, section 3.2). The detect testbench
-  compares its tie jobs with its bit-exact reference.
+  record only where those values tie at the job's peak. `ties`, `wb_ties`
+  and `wb_lane_ties` reach ties of nonzero powers between cells 15 and 26
+  (the lower cell searched later) and within one lane list, at the peak and
+  for the second peak, in both builds, and fail when the captured powers do
+  not tie (Anticosti-ACQ top-level verification, section 3.3). They have not
+  been run on deliberate test bugs 2 and 6 of section 3.2, which passed
+  every narrowband test of that section's runs, so whether they catch them
+  is not known. Their cell tie comes from conjugate data bins of two
+  transforms and is not exact by construction, so a change of the store or
+  power rounding can break it, and the tests then fail. Every tie they reach
+  is in a job of one block, so none of them ties powers summed over several
+  blocks. The detect testbench compares its tie jobs with its bit-exact
+  reference.
 - The exact detect check has run in every top-level entry of `make ci`, but
   not yet in `make long`, `make nb-sweep-200` or `make wb-sweep-200`. It
   passed on reduced sweeps of 8 narrowband and 4 wideband trials.
