@@ -239,7 +239,7 @@ Table 5 gives the commands.
                                                    ``coverage``)
    ``scripts/coverage.py points``                  The cover point lists alone (entry
                                                    ``cover_points``)
-   ``scripts/cover_table.py``                      Table 13 of the top-level verification
+   ``scripts/cover_table.py``                      Table 14 of the top-level verification
                                                    document, rewritten from the same data
    ``make formal``                                 The proofs of ``dv/formal/sequencer`` and
                                                    ``dv/formal/transform``

@@ -345,7 +345,25 @@ failed on their tie jobs.
 The tests ``ties``, ``wb_ties`` and ``wb_lane_ties`` of section 3.3 were
 written after these runs. They reach ties of nonzero powers between two cells
 and within one lane list, at the peak and for the second peak, in both
-builds. They have not been run on the copies of these bugs.
+builds. Bugs 2 and 6 were then planted again in copies of the present RTL
+and run with the three tests, with the outcomes of Table 8. Both bugs are
+caught in both builds, by the exact check and by the tests' own tie rule.
+
+.. table:: Table 8. Outcome of bugs 2 and 6 in the tie tests
+
+   ===  ==============  ===============================================  =======
+   Bug  Test            Exact check                                      Outcome
+   ===  ==============  ===============================================  =======
+   2    ties            PEAK_CELL 26 against 15                          Fails
+   2    wb_ties         PEAK_CELL 26 against 15                          Fails
+   2    wb_lane_ties    Passes, no job ties two cells                    Passes
+   6    ties            PEAK_INDEX 999 against 0 (cell tie job),         Fails
+                        725 against 100 (lane 0 job), SECOND_INDEX
+                        1,750 against 1,125 (lane 1 job)
+   6    wb_ties         PEAK_INDEX 3,999 against 0, and SECOND_INDEX     Fails
+   6    wb_lane_ties    PEAK_INDEX 3,850 against 100, SECOND_INDEX       Fails
+                        3,225 against 725
+   ===  ==============  ===============================================  =======
 
 3.3 Ties of nonzero powers
 --------------------------
@@ -420,12 +438,12 @@ a repeated job with 2T <= S runs no data transform, and checks that the order
 check fails on an extra or a swapped data transform. The plan's table
 gives 2 x (21/A) x T data transforms for every T > S, which is an upper bound
 for S < T < 2S, because the later cell sets still find part of the first
-group stored. The printed figure and Table 8 mark that value "at most".
+group stored. The printed figure and Table 9 mark that value "at most".
 
-Table 8 gives the counts that the tests reach. The repeated jobs follow a
+Table 9 gives the counts that the tests reach. The repeated jobs follow a
 job on the same blocks with the same centre word and differ only in code.
 
-.. table:: Table 8. Transform counts per job
+.. table:: Table 9. Transform counts per job
 
    =====  =================  ====  ===========  ===========  ================================
    Build  Job                Data  Correlation  Plan's data  Tests
@@ -465,9 +483,9 @@ code, cut to length. The generator checks the register periods and the
 three-valued cross-correlation of the Gold family. Each satellite has a code
 phase, a Doppler frequency with matching code Doppler, a carrier phase, a
 carrier-to-noise density and 50 bit/s data whose edges fall on its own code
-epochs. Table 9 gives the front-end models.
+epochs. Table 10 gives the front-end models.
 
-.. table:: Table 9. Front-end models
+.. table:: Table 10. Front-end models
 
    ==================  ========================================  ===================================
    Build               Signal                                    Quantization
@@ -487,10 +505,10 @@ chose.
 ============
 
 Each test is one command, ``dv/top/run_top_tests.py NAME``, and ``all`` runs
-the default set. Table 10 gives the plan. A cover point that a test does not
+the default set. Table 11 gives the plan. A cover point that a test does not
 reach fails that test.
 
-.. table:: Table 10. Test plan
+.. table:: Table 11. Test plan
 
    ========================  ==================  ======  ==============================================  ==========================================
    Feature                   Test                Build   Check                                           Cover point
@@ -511,10 +529,10 @@ reach fails that test.
                                                                                                          40 dB-Hz, 4 codes per snapshot
    Search speed              speed, speed_long   NB      Cycles per code per block at T = 1, 8, 9, 16    T above S (17) and T = 64
                                                          and 17, and at T = 64
-   Transform schedule        speed, speed_long   NB      Transform order of Table 8 at T = 1, 8, 9, 16,  T between S/2 and S, T between S and 2S,
+   Transform schedule        speed, speed_long   NB      Transform order of Table 9 at T = 1, 8, 9, 16,  T between S/2 and S, T between S and 2S,
                                                          17 and 64, and of repeated T = 8 and T = 9      stored spectra reused
                                                          jobs
-   Wideband schedule         wb_schedule,        WB      Transform order of Table 8 at T = 1, 4, 5 and   T above S (5) and T = 15
+   Wideband schedule         wb_schedule,        WB      Transform order of Table 9 at T = 1, 4, 5 and   T above S (5) and T = 15
                              wb_t15                      15, and of a repeated T = 1 job
    Code phase wrap           corners             NB      Peak at 4,999 and across 4,999 to 0             Model peak at 4,999 and at 4,999 or 0
    Doppler edges, midway     corners             NB      Cells 0 and 41, midway between 22 and 23        Model peak in those cells
@@ -659,14 +677,14 @@ as long.
 6.1 Scenarios of the cover points
 ---------------------------------
 
-Table 11 gives the test that creates each scenario of the cover points. A
+Table 12 gives the test that creates each scenario of the cover points. A
 scenario timed from the ports by a sweep is checked after the run against
 the logged reads, writes and transforms, and the test fails if no abort of
 the sweep fell in the state aimed at. An abort aimed at a transform must be
 written between the start of a transform of the kind aimed at and its done
 or abandon, as recorded by the transform monitor, or the test fails.
 
-.. table:: Table 11. Scenarios and tests
+.. table:: Table 12. Scenarios and tests
 
    ==========================================  ===========================================================
    Scenario                                    Tests
@@ -678,7 +696,7 @@ or abandon, as recorded by the transform monitor, or the test fails.
    Status ABORTED                              abort, abort_states, wb_abort_states, abort_waiting,
                                                wb_host_cover
    Flag DETECT set and clear                   basic, back_to_back, zero_constant
-   Flag SATURATED                              None, excluded (Table 9)
+   Flag SATURATED                              None, excluded (Table 13)
    Flag ZERO_POWER, zero floor                 sparse_spectra, zero_power, wb_zero_constant
    Abort with no job                           abort, abort_states, wb_abort_states
    Abort in the descriptor and chip fetch      abort_states, wb_abort_states
@@ -752,9 +770,9 @@ power only when every data bin that the cells read is stored as zero, which
 ``sparse_spectra`` arranges with the constant code (section 11).
 
 Seven points cannot be reached from the ports and are listed in
-``dv/coverage/exclusions.txt`` with their reasons. Table 12 gives them.
+``dv/coverage/exclusions.txt`` with their reasons. Table 13 gives them.
 
-.. table:: Table 12. Excluded cover points
+.. table:: Table 13. Excluded cover points
 
    =============================  ==================================================================
    Point                          Reason
@@ -800,7 +818,7 @@ what the sparse correlation inputs of the tests give, leaves b at 16. The
 bounds do not rule out an input that gives 15, so the point is not excluded,
 and ``cover_points`` fails on it.
 
-Table 13 lists every point with the builds in which it applies, its hit
+Table 14 lists every point with the builds in which it applies, its hit
 count in each build and the entries whose simulations hit it. The figures
 come from the coverage data of one run of every ``top_``, ``transform_`` and
 ``detect_`` entry of ``dv/testlist.txt`` on two cores, without the entries
@@ -812,7 +830,7 @@ out. Of the 96 points,
 ``cp_xf_p8_shift_zero`` has no narrowband hit, so ``cover_points`` fails on
 it.
 
-.. table:: Table 13. Cover points
+.. table:: Table 14. Cover points
 
    ============================================  ====================================================  =======  ===========  ===========  ====================================
    Point                                         Event                                                 Build    NB hits      WB hits      Tests with hits
@@ -978,14 +996,14 @@ it.
 8. Figures
 ==========
 
-The tests print each figure on a line starting with ``FIGURE:``. Table 14 gives
+The tests print each figure on a line starting with ``FIGURE:``. Table 15 gives
 where each is measured. Each test runs as the entry ``top_NAME`` of
 ``dv/testlist.txt`` in ``make test`` and ``make ci``, except ``speed_long``,
 ``wb_t15`` and ``wb_sweep``, which run in ``make long``, ``sweep``, whose
 parts and combining check run in ``make nb-sweep-200``, and
 ``wb_sweep_long``, which runs in ``make wb-sweep-200``.
 
-.. table:: Table 14. Figures
+.. table:: Table 15. Figures
 
    ==================================  ==================  ===============================================
    Figure                              Test                Target
@@ -1001,7 +1019,7 @@ parts and combining check run in ``make nb-sweep-200``, and
                                        wb_sweep_long       the resolution and the cause (section 9)
    transform_sqnr_worst, per kind      every test          At least 50 dB
    transform_cycles_worst, per kind    every test          At most 6,000 (NB) or 27,500 (WB) clocks
-   data_transforms,                    Table 8             Equal to the replay, printed beside it and
+   data_transforms,                    Table 9             Equal to the replay, printed beside it and
    correlation_transforms                                  beside the plan's count
    ==================================  ==================  ===============================================
 
@@ -1030,12 +1048,12 @@ at a position is the power of one correlation output.
 
 The model's gap is the model's value at its own peak over its value at the
 record's peak, in dB. The two values are then formed again after each stage
-of Table 15 from the design's own numbers at that stage, which are found in
+of Table 16 from the design's own numbers at that stage, which are found in
 the dump by their inputs, with every later stage computed in float64. The
 gap after the last stage is the design's own, and the stage that lowers the
 gap most is the one that moves the choice.
 
-.. table:: Table 15. Stages of the miss analysis
+.. table:: Table 16. Stages of the miss analysis
 
    ========================  ====================================================
    Stage                     Design's numbers taken
@@ -1060,7 +1078,7 @@ position. Any other miss is an arithmetic difference in the design, at the
 stage that lowers the gap most, or at the peak search when the design's own
 values favour the model's position.
 
-Table 16 lists the misses of the runs that finished, with the model's gap,
+Table 17 lists the misses of the runs that finished, with the model's gap,
 the resolution and the gap after the wipe-off and after the last stage. Both
 misses are near-ties. In both, the wipe-off input moves the gap most, through
 the phase rounding of the 1,024-entry carrier table that the specification
@@ -1069,7 +1087,7 @@ resolution. Neither miss points to an arithmetic fault of the design. Both
 runs were made on the RTL before the registered snapshot read and the held
 exponent sum of the transform.
 
-.. table:: Table 16. Misses
+.. table:: Table 17. Misses
 
    =====  ==================  ===========  ===========  ==========  ==========  ==========  ==========  ========  ====================
    Build  Trial               Record       Model        Model gap   Resolution  After       Design's    Cause     Run
@@ -1088,9 +1106,9 @@ exponent sum of the transform.
 
 The tests run on one Verilator model of the testbench per build and write
 their case folders under ``build/top_verify``, or under the folder given by
-``--build-dir``. Table 17 gives the commands.
+``--build-dir``. Table 18 gives the commands.
 
-.. table:: Table 17. Commands
+.. table:: Table 18. Commands
 
    ===================================================  ==============================================
    Command                                              Runs

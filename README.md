@@ -724,10 +724,10 @@ Each line is a failing test, a missed target or a feature not yet built.
   and `wb_lane_ties` reach ties of nonzero powers between cells 15 and 26
   (the lower cell searched later) and within one lane list, at the peak and
   for the second peak, in both builds, and fail when the captured powers do
-  not tie (Anticosti-ACQ top-level verification, section 3.3). They have not
-  been run on deliberate test bugs 2 and 6 of section 3.2, which passed
-  every narrowband test of that section's runs, so whether they catch them
-  is not known. Their cell tie comes from conjugate data bins of two
+  not tie (Anticosti-ACQ top-level verification, section 3.3). Deliberate
+  test bugs 2 and 6 of section 3.2, planted again in copies of the present
+  RTL, are caught by `ties` and `wb_ties`, and bug 6 also by
+  `wb_lane_ties`. Their cell tie comes from conjugate data bins of two
   transforms and is not exact by construction, so a change of the store or
   power rounding can break it, and the tests then fail. Every tie they reach
   is in a job of one block, so none of them ties powers summed over several
