@@ -244,20 +244,44 @@ gate-top: gate-build-check
 #   make pnr SYN_TOP=aq_spectrum_store_flat SYN_FLIST=syn/aq_syn_units.f \
 #            SYN_PARAMS="WIDEBAND=1 R5_DIGITS=2"
 #   make pnr SYN_TOP=aq_detect_lane SYN_FLIST=syn/aq_syn_units.f SYN_PARAMS=
+# PNR_BLOCKS lays out the named sub-modules first, each alone, and places
+# them in the partition as hard macros. Every block then needs its own pass.
+#   make pnr SYN_TOP=aq_spectrum_store_flat SYN_FLIST=syn/aq_syn_units.f \
+#            SYN_PARAMS="WIDEBAND=0" PNR_BLOCKS=aq_store_cmul
 # make pnr-report checks a finished run again, and PNR_WORK points it at a
 # run made elsewhere.
-PNR_CORES ?= 4
-PNR_WORK  ?= $(abspath $(BUILD))/pnr/$(SYN_TOP)
-PNR_FLOW   = $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile \
-             DESIGN_CONFIG=$(CURDIR)/syn/config.mk WORK_HOME=$(PNR_WORK) \
-             NUM_CORES=$(PNR_CORES) SYN_ROOT=$(abspath $(SYN_ROOT)) \
-             SYN_TOP=$(SYN_TOP) SYN_FLIST=$(SYN_FLIST) SYN_PARAMS="$(SYN_PARAMS)"
+PNR_CORES  ?= 4
+PNR_BLOCKS ?=
+PNR_WORK   ?= $(abspath $(BUILD))/pnr/$(SYN_TOP)
+PNR_FLOW    = $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile \
+              DESIGN_CONFIG=$(CURDIR)/syn/config.mk WORK_HOME=$(PNR_WORK) \
+              NUM_CORES=$(PNR_CORES) SYN_ROOT=$(abspath $(SYN_ROOT)) \
+              SYN_TOP=$(SYN_TOP) SYN_FLIST=$(SYN_FLIST) SYN_PARAMS="$(SYN_PARAMS)" \
+              SYN_BLOCKS="$(PNR_BLOCKS)"
+
+# A block's run as the flow makes it, through syn/block.mk
+pnr_block_results = $(PNR_WORK)/results/asap7/$(SYN_TOP)_$(1)/base
+pnr_block_flow = $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile \
+                 DESIGN_CONFIG=$(CURDIR)/syn/block.mk WORK_HOME=$(PNR_WORK) \
+                 NUM_CORES=$(PNR_CORES) SYN_ROOT=$(abspath $(SYN_ROOT)) \
+                 SYN_TOP=$(SYN_TOP) SYN_FLIST=$(SYN_FLIST) \
+                 DESIGN_NAME=$(1) DESIGN_NICKNAME=$(SYN_TOP)_$(1)
 
 .PHONY: pnr pnr-report
 
+# The blocks are built ahead of the top, because the top's synthesis reads
+# their Liberty files in syn/synth_blocks.tcl, which the flow does not know
+# to wait for. The flow's rule for a block also names a <block>_typ.lib,
+# which it writes only without CORNERS, and make would run the whole block
+# again for as long as that file is missing. The WC model is copied there,
+# and nothing reads it.
 pnr:
 	@test -n "$${FLOW_HOME:-}" || { echo "pnr: FLOW_HOME is not set"; exit 1; }
 	rm -rf $(PNR_WORK) && mkdir -p $(PNR_WORK)
+	$(if $(PNR_BLOCKS),$(PNR_FLOW) build_macros > $(PNR_WORK)/blocks.log 2>&1 || \
+	  { tail -30 $(PNR_WORK)/blocks.log; echo "pnr: block flow failed, see $(PNR_WORK)/blocks.log"; exit 1; })
+	$(foreach block,$(PNR_BLOCKS),cp $(call pnr_block_results,$(block))/$(block)_WC.lib \
+	  $(call pnr_block_results,$(block))/$(block)_typ.lib;)
 	$(PNR_FLOW) finish > $(PNR_WORK)/flow.log 2>&1 || \
 	  { tail -30 $(PNR_WORK)/flow.log; echo "pnr: flow failed, see $(PNR_WORK)/flow.log"; exit 1; }
 	@$(MAKE) --no-print-directory pnr-report
@@ -265,11 +289,21 @@ pnr:
 # OpenROAD's exit status is lost in the flow's tee, so the result line decides
 pnr-report:
 	@test -n "$${FLOW_HOME:-}" || { echo "pnr: FLOW_HOME is not set"; exit 1; }
+	@status=0; \
+	for block in $(PNR_BLOCKS); do \
+	  $(call pnr_block_flow,$$block) run RUN_SCRIPT=$(CURDIR)/syn/pnr_report.tcl \
+	    RUN_LOG_NAME_STEM=pnr_report > $(PNR_WORK)/report_$$block.log 2>&1 || true; \
+	  grep -E '^(FIGURE|FAIL|PATH|RESULT|crossing|constant|unconnected)' \
+	    $(PNR_WORK)/report_$$block.log || true; \
+	  grep -q "^RESULT: pnr $$block pass$$" $(PNR_WORK)/report_$$block.log || \
+	    { echo "pnr: no pass for block $$block, see $(PNR_WORK)/report_$$block.log"; status=1; }; \
+	done; \
 	$(PNR_FLOW) run RUN_SCRIPT=$(CURDIR)/syn/pnr_report.tcl RUN_LOG_NAME_STEM=pnr_report \
-	  > $(PNR_WORK)/report.log 2>&1 || true
-	@grep -E '^(FIGURE|FAIL|PATH|RESULT|crossing|constant|unconnected)' $(PNR_WORK)/report.log || true
-	@grep -q "^RESULT: pnr $(SYN_TOP) pass$$" $(PNR_WORK)/report.log || \
-	  { echo "pnr: no pass, see $(PNR_WORK)/report.log"; exit 1; }
+	  > $(PNR_WORK)/report.log 2>&1 || true; \
+	grep -E '^(FIGURE|FAIL|PATH|RESULT|crossing|constant|unconnected)' $(PNR_WORK)/report.log || true; \
+	grep -q "^RESULT: pnr $(SYN_TOP) pass$$" $(PNR_WORK)/report.log || \
+	  { echo "pnr: no pass, see $(PNR_WORK)/report.log"; status=1; }; \
+	exit $$status
 
 # Tiled ASAP7 RAMs: lint, and a run against the behavioral wrappers
 lint-asap7:

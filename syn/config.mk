@@ -18,6 +18,7 @@ SYN_FLIST       ?= syn/aq_syn_nb.f
 SYN_PARAMS      ?=
 SYN_FE_PERIOD   ?= $(if $(filter WIDEBAND=1 -GWIDEBAND=1,$(SYN_PARAMS) $(SYN_ENTRIES)),50000,200000)
 SYN_CLK_PERIOD  ?= 1666
+SYN_BLOCKS      ?=
 
 syn_words  = $(shell sed -e 's://.*$$::' -e 's/^[[:space:]]*-f[[:space:]]*/@/' $(1))
 syn_expand = $(foreach word,$(call syn_words,$(1)),$(if $(filter @%,$(word)),$(call syn_expand,$(SYN_ROOT)/$(word:@%=%)),$(word)))
@@ -26,6 +27,7 @@ SYN_ENTRIES := $(call syn_expand,$(SYN_ROOT)/$(SYN_FLIST))
 export PLATFORM           = asap7
 export DESIGN_NAME        = $(SYN_TOP)
 export DESIGN_NICKNAME    = $(SYN_TOP)
+export BLOCKS             = $(SYN_BLOCKS)
 export VERILOG_FILES      = $(addprefix $(SYN_ROOT)/,$(filter %.sv %.v,$(SYN_ENTRIES)))
 export VERILOG_DEFINES    = $(patsubst +define+%,-D%,$(filter +define+%,$(SYN_ENTRIES)))
 export VERILOG_TOP_PARAMS = $(subst =, ,$(patsubst -G%,%,$(filter -G%,$(SYN_ENTRIES))) $(SYN_PARAMS))
@@ -52,14 +54,39 @@ export ABC_CLOCK_PERIOD_IN_PS = $(SYN_CLK_PERIOD)
 # -----------------------------------------------------------------------------
 # Arrays over 4,096 bits map to these macros through the ASAP7 RAM wrappers
 SYN_MACROS = fakeram7_2048x39 fakeregfile_128x64
+SYN_RAM_LIBS = $(foreach macro,$(SYN_MACROS),$(PLATFORM_DIR)/lib/NLDM/$(macro).lib)
 
+# With BLOCKS the flow appends a <block>_typ.lib for each block, which it
+# never writes when CORNERS is set, and slang would blackbox that Liberty cell
+# with the RTL parameters it lacks. The list is therefore fixed here, and
+# syn/synth_blocks.tcl reads the block Liberty files instead.
 export ADDITIONAL_LEFS  = $(foreach macro,$(SYN_MACROS),$(PLATFORM_DIR)/lef/$(macro).lef)
-export ADDITIONAL_LIBS  = $(foreach macro,$(SYN_MACROS),$(PLATFORM_DIR)/lib/NLDM/$(macro).lib)
+override export ADDITIONAL_LIBS = $(SYN_RAM_LIBS)
 export CORNER           = WC
 export CORNERS          = WC BC
-export WC_LIB_FILES     = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
-export BC_LIB_FILES     = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+export WC_LIB_FILES     = $(WC_NLDM_LIB_FILES) $(SYN_RAM_LIBS) $(call syn_block_libs,WC)
+export BC_LIB_FILES     = $(BC_NLDM_LIB_FILES) $(SYN_RAM_LIBS) $(call syn_block_libs,BC)
 export GDS_ALLOW_EMPTY  = fake.*
+
+# -----------------------------------------------------------------------------
+# Hard blocks
+# -----------------------------------------------------------------------------
+# SYN_BLOCKS names sub-modules that are laid out alone and placed as macros
+# (the flow's BLOCKS). Each block is built through syn/block.mk in the run
+# <top>_<block> under the same WORK_HOME, and the top takes its abstract from
+# there. A block is built with its defaults or the parameters below, which
+# must be those of every one of its instances in the top.
+SYN_BLOCK_PARAMS.aq_store_cmul = LEFT_MAX=16 AMOUNT_W=5
+
+syn_block_dir  = $(WORK_HOME)/results/$(PLATFORM)/$(DESIGN_NICKNAME)_$(1)/$(FLOW_VARIANT)
+syn_block_libs = $(foreach block,$(SYN_BLOCKS),$(call syn_block_dir,$(block))/$(block)_$(1).lib)
+
+# slang leaves each block instance unelaborated, and the hook checks its
+# parameters and puts the block Liberty cell in its place
+export SYNTH_BLACKBOXES       = $(SYN_BLOCKS)
+export SYNTH_CANONICALIZE_TCL = $(if $(SYN_BLOCKS),$(SYN_HOME)/synth_blocks.tcl)
+export AQ_BLOCK_PARAMS        = $(foreach block,$(SYN_BLOCKS),$(block) {$(SYN_BLOCK_PARAMS.$(block))})
+export AQ_BLOCK_LIBS          = $(call syn_block_libs,WC)
 
 # -----------------------------------------------------------------------------
 # Floorplan
@@ -71,8 +98,22 @@ export PLACE_DENSITY     = 0.55
 export MACRO_PLACE_HALO  = 2 2
 
 # The flow reads this only when the netlist has macros, so partitions
-# without macros do not change
-export MACRO_PLACEMENT_TCL = $(SYN_HOME)/macro_place.tcl
+# without macros do not change. The columns need every macro's pins on one
+# vertical edge, which a block's pins are not, so with blocks the flow's own
+# macro placer places the blocks and the RAMs.
+export MACRO_PLACEMENT_TCL = $(if $(SYN_BLOCKS),,$(SYN_HOME)/macro_place.tcl)
+
+# -----------------------------------------------------------------------------
+# Power grid and routing layers of blocks
+# -----------------------------------------------------------------------------
+# A block keeps its wires and power grid at M5 and below, so its parent can
+# route and strap M6 and M7 across it
+ifeq ($(SYN_HARD_BLOCK),1)
+export PDN_TCL           = $(SYN_HOME)/pdn_block.tcl
+export MAX_ROUTING_LAYER = M5
+else ifneq ($(SYN_BLOCKS),)
+export PDN_TCL           = $(SYN_HOME)/pdn_parent.tcl
+endif
 
 # -----------------------------------------------------------------------------
 # Clock tree

@@ -43,10 +43,12 @@ set_propagated_clock [all_clocks]
 set block [ord::get_db_block]
 set dbu [$block getDbUnitsPerMicron]
 set physical_only [find_physical_only_masters]
+set hard_blocks [expr {[info exists ::env(BLOCKS)] ? $::env(BLOCKS) : {}}]
 set cells 0
 set macros 0
 set cell_area 0.0
 set macro_area 0.0
+set block_count [dict create]
 foreach inst [$block getInsts] {
   set master [$inst getMaster]
   if {[lsearch -exact $physical_only [$master getName]] >= 0} {
@@ -56,6 +58,9 @@ foreach inst [$block getInsts] {
   if {[$master isBlock]} {
     incr macros
     set macro_area [expr {$macro_area + $area}]
+    if {[lsearch -exact $hard_blocks [$master getName]] >= 0} {
+      dict incr block_count [$master getName]
+    }
   } else {
     incr cells
     set cell_area [expr {$cell_area + $area}]
@@ -66,6 +71,24 @@ set die_area [expr {double([$die dx]) * [$die dy] / ($dbu * $dbu)}]
 puts [format "FIGURE: pnr %s standard cells %d, macros %d" $top $cells $macros]
 puts [format "FIGURE: pnr %s area %.0f um2 (standard cells %.0f, macros %.0f), die %.0f um2" \
   $top [expr {$cell_area + $macro_area}] $cell_area $macro_area $die_area]
+
+# -----------------------------------------------------------------------------
+# Hard blocks
+# -----------------------------------------------------------------------------
+# A block is timed here only through its abstract, a Liberty model per
+# corner, and its own run checks the paths inside it. A block without an
+# instance or without a model at every corner fails.
+foreach name $hard_blocks {
+  set count [expr {[dict exists $block_count $name] ? [dict get $block_count $name] : 0}]
+  set models [llength [get_lib_cells -quiet */$name]]
+  puts [format "FIGURE: pnr %s block %s instances %d, timing models %d" $top $name $count $models]
+  if {$count == 0} {
+    fail "block $name has no instance"
+  }
+  if {$models < [llength $::env(CORNERS)]} {
+    fail "block $name has $models timing models for corners $::env(CORNERS)"
+  }
+}
 
 # -----------------------------------------------------------------------------
 # Routing
