@@ -278,10 +278,12 @@ pnr_block_flow = $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile \
 pnr:
 	@test -n "$${FLOW_HOME:-}" || { echo "pnr: FLOW_HOME is not set"; exit 1; }
 	rm -rf $(PNR_WORK) && mkdir -p $(PNR_WORK)
-	$(if $(PNR_BLOCKS),$(PNR_FLOW) build_macros > $(PNR_WORK)/blocks.log 2>&1 || \
-	  { tail -30 $(PNR_WORK)/blocks.log; echo "pnr: block flow failed, see $(PNR_WORK)/blocks.log"; exit 1; })
+ifneq ($(PNR_BLOCKS),)
+	$(PNR_FLOW) build_macros > $(PNR_WORK)/blocks.log 2>&1 || \
+	  { tail -30 $(PNR_WORK)/blocks.log; echo "pnr: block flow failed, see $(PNR_WORK)/blocks.log"; exit 1; }
 	$(foreach block,$(PNR_BLOCKS),cp $(call pnr_block_results,$(block))/$(block)_WC.lib \
 	  $(call pnr_block_results,$(block))/$(block)_typ.lib;)
+endif
 	$(PNR_FLOW) finish > $(PNR_WORK)/flow.log 2>&1 || \
 	  { tail -30 $(PNR_WORK)/flow.log; echo "pnr: flow failed, see $(PNR_WORK)/flow.log"; exit 1; }
 	@$(MAKE) --no-print-directory pnr-report
