@@ -490,6 +490,82 @@ the kernels and the Winograd core, the replica's word fetch, code generators
 and beat control, the store's banks, settings table, narrowing and scan, and
 the merge, job state, exponent table and context registers of `aq_detect`.
 
+### Hard blocks
+
+`PNR_BLOCKS` lays out a unit whole, with some of its sub-modules as hard
+macros, through the flow's hierarchical mode (`BLOCKS`). `make pnr` first
+lays out each named sub-module once, alone and flat, in the run
+`<top>_<block>` under `build/pnr/<top>`, with the port budgets of its own
+partition and with its default parameters or those that `syn/config.mk`
+gives it (`SYN_BLOCK_PARAMS`). Each block run ends with an abstract, a LEF
+view and a Liberty timing model per corner. The top is then synthesized with
+every instance of a block left unelaborated, and `syn/synth_blocks.tcl`
+stops the synthesis unless each instance has exactly the parameters that the
+block was built with. The top sees a block only through its timing model, so
+the paths inside a block are checked in the block's own run alone.
+`syn/pnr_report.tcl` therefore checks every block run and then the top, where
+it also requires an instance of each block and a timing model at each
+corner, and `make pnr` passes only if all of them pass.
+
+A block keeps its wiring and power grid at M5 and below
+(`syn/pdn_block.tcl`), and its top straps M6 across it
+(`syn/pdn_parent.tcl`). In a top with blocks the flow's own macro placer
+places the blocks and the RAM macros, because `syn/macro_place.tcl` needs the
+pins of every macro on one vertical edge and the pin placer puts a block's
+pins on all four sides. The flow takes one level of blocks. A block is laid
+out flat, and the platform's power grids have one level for a block and one
+for its parent. The transform therefore has the four twiddle multipliers of
+the radix-5 kernel and the eight-point kernel as blocks, with the rest of
+the radix-5 kernel in the top, and the radix-5 kernel with its multipliers
+as blocks is a partition of its own.
+
+The commands for the three units and the radix-5 kernel are given below.
+Each builds its own blocks before its top, and they can run in any order.
+
+```
+make pnr SYN_TOP=aq_spectrum_store_flat SYN_FLIST=syn/aq_syn_units.f SYN_PARAMS="WIDEBAND=0" \
+         PNR_BLOCKS=aq_store_cmul
+make pnr SYN_TOP=aq_detect_flat SYN_FLIST=syn/aq_syn_units.f SYN_PARAMS="WIDEBAND=0" \
+         PNR_BLOCKS="aq_detect_lane aq_detect_topk"
+make pnr SYN_TOP=aq_transform_flat SYN_FLIST=syn/aq_syn_units.f SYN_PARAMS="N1=8 R5_DIGITS=4" \
+         PNR_BLOCKS="aq_xf_cmul aq_xf_p8"
+make pnr SYN_TOP=aq_xf_r5 SYN_FLIST=syn/aq_syn_units.f SYN_PARAMS= PNR_BLOCKS=aq_xf_cmul
+```
+
+No hierarchical layout has been run. The synthesis of each unit's top with
+its blocks has been run (the flow's `synth` target with the variables of
+`make pnr`), on abstracts taken from the blocks' pin placement instead of a
+routed layout, and gave the figures below before placement, with ideal
+clocks. Every instance of a block was found and kept, and the setup slack
+includes the paths into and out of the blocks through their models.
+
+The first table gives the top of each unit, with the blocks left out. The
+flat counts are those of the earlier runs in the table under Layout, which
+have not been repeated on the present RTL.
+
+| Top | Standard cells | Macros | Worst setup slack | Flat standard cells |
+| --- | --- | --- | --- | --- |
+| `aq_spectrum_store_flat`, `WIDEBAND=0` | 42,321 | 45 RAM macros and 5 blocks | +197.5 ps | 67,195 |
+| `aq_detect_flat`, `WIDEBAND=0` | 29,752 | 10 blocks | +441.9 ps | 104,975 |
+| `aq_transform_flat`, `N1=8 R5_DIGITS=4` | 53,307 | 40 RAM macros and 5 blocks | +594.7 ps | 122,120 |
+| `aq_xf_r5` (625 points) | 33,257 | 4 blocks | +594.7 ps | not run at this length |
+
+The second table gives the blocks, each laid out once for all its instances.
+
+| Block | Instances | Standard cells | Macros |
+| --- | --- | --- | --- |
+| `aq_store_cmul`, `LEFT_MAX=16 AMOUNT_W=5` | 5 in the store | 8,613 | 0 |
+| `aq_detect_lane` | 5 in the detect | 9,702 | 56 |
+| `aq_detect_topk` | 5 in the detect | 6,041 | 0 |
+| `aq_xf_cmul` | 4 in the transform or the radix-5 kernel | 12,537 | 0 |
+| `aq_xf_p8` | 1 in the transform | 21,627 | 0 |
+
+The store with its blocks comes to 85,386 standard cells, against 67,195
+flat, so each product lane as a block has about 3,600 cells more than in the
+flat store, where synthesis optimizes across the lane's ports. Which logic
+that is has not been looked into. The detect and the transform with their
+blocks are within 4 % of their flat counts.
+
 ### Port budgets of partitions
 
 A partition sees its neighbours only through the port budgets of the
@@ -773,9 +849,20 @@ Each line is a failing test, a missed target or a feature not yet built.
   the rounding and twiddle lookup of the transform kernels and the Winograd
   core, the replica's word fetch, code generators and beat control, the
   store's banks, settings table, narrowing and scan, and the merge, job
-  state, exponent table and context registers of `aq_detect`. A layout of
-  it needs a hierarchical flow with the kernels and lanes as blocks. The
-  wideband kernels (`aq_xf_p16`, `aq_xf_p2`) are in no partition either.
+  state, exponent table and context registers of `aq_detect`. The
+  hierarchical layouts under Hard blocks would cover it, and have not been
+  run. The wideband kernels (`aq_xf_p16`, `aq_xf_p2`) are in no partition
+  either.
+- No hierarchical layout (`PNR_BLOCKS`) has been run, only the synthesis of
+  each top with its blocks on unrouted abstracts. Blocks cannot contain
+  blocks, so the radix-5 kernel is not a block of the transform. In a top
+  with blocks the flow's own macro placer places the 45 macros of the store
+  or the transform, and that placer was stopped after more than an hour on
+  the capture's 40 macros. The transform top has 53,307 cells, more than the
+  50,000 that other partitions were kept to. The detect lane as a block
+  routes on M2 to M5 only, while its flat layout on M2 to M7 already passed
+  8 GB in detailed routing. A store product lane as a block has about 3,600
+  cells more than in the flat store.
 - At gate level only `registers` and `basic` have run on the narrowband
   netlist, and `wb_registers` and `wb_basic` on the wideband netlist. A model
   build with the netlist rewrite takes 31 minutes (narrowband) and 42 minutes
