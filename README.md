@@ -566,6 +566,11 @@ flat store, where synthesis optimizes across the lane's ports. Which logic
 that is has not been looked into. The detect and the transform with their
 blocks are within 4 % of their flat counts.
 
+The floorplan of the detect top was started on the same abstracts, on one
+core (`NUM_CORES=1`). Its die came to 773.7 um square, and the flow's macro
+placer was stopped after 3.5 minutes on the 10 blocks, because it was using
+more than the one core it was given.
+
 ### Port budgets of partitions
 
 A partition sees its neighbours only through the port budgets of the
@@ -858,7 +863,8 @@ Each line is a failing test, a missed target or a feature not yet built.
   blocks, so the radix-5 kernel is not a block of the transform. In a top
   with blocks the flow's own macro placer places the 45 macros of the store
   or the transform, and that placer was stopped after more than an hour on
-  the capture's 40 macros. The transform top has 53,307 cells, more than the
+  the capture's 40 macros. On the detect top it used more than the one core
+  that the flow was given. The transform top has 53,307 cells, more than the
   50,000 that other partitions were kept to. The detect lane as a block
   routes on M2 to M5 only, while its flat layout on M2 to M7 already passed
   8 GB in detailed routing. A store product lane as a block has about 3,600
