@@ -23,7 +23,7 @@ target that measured it.
 | --- | --- | --- |
 | Tests | every entry of `make ci` passes, apart from the known failures `top_clip_reuse` and `cover_points` | `make ci` |
 | Transform | 88.75 dB and 86.74 dB SQNR, 5,374 and 26,150 cycles, at 5,000 and 20,000 points | `make ci` |
-| Search time, narrowband | 240,315 to 245,223 cycles per code per block for T = 1 to 17, and 265,102 for T = 64 on the RTL before the snapshot read registers | `make ci`, `make long` |
+| Search time, narrowband | 240,315 to 245,223 cycles per code per block for T = 1 to 17, and 265,114 for T = 64 | `make ci`, `make long` |
 | Detection, 200 scenarios at 40 dB-Hz | 99.50 % in both builds, on the RTL before the snapshot read registers | `make nb-sweep-200`, `make wb-sweep-200` |
 | Coverage | 98.8 % of lines, 98.8 % of branches, 88 of 96 cover points hit, 7 excluded and 1 not hit | entries `coverage` and `cover_points` of `make ci` |
 | Mutants | 30 of 30 killed, on the RTL before the snapshot read registers | `make mutants` |
@@ -188,7 +188,7 @@ measured it.
 | Cycles per 20,000-point transform | 26,150 | at most 27,500 | `transform_sqnr_20000` |
 | Worst transform span in the engine, narrowband and wideband | 5,374 and 26,150 | at most 6,000 and 27,500 | `top_` entries of both builds |
 | Search cycles per code per block, narrowband, T = 1 / 8 / 9 / 16 / 17 | 245,223 / 240,315 / 241,803 / 240,716 / 243,650 | at most 280,000 | `top_speed` |
-| Search cycles per code per block, narrowband, T = 64, RTL before the snapshot read registers | 265,102 | at most 280,000 | `top_speed_long` |
+| Search cycles per code per block, narrowband, T = 64 | 265,114 | at most 280,000 | `top_speed_long` in `make long` |
 | Data and correlation transforms per job, narrowband T = 1, 8, 9, 16, 17, 64 and wideband T = 1, 4, 5, 15 | equal to the schedule in every job | schedule of `doc/sequencer.rst` | `top_speed`, `top_speed_long`, `top_wb_basic`, `top_wb_schedule`, `top_wb_t15` |
 | Peak-cell agreement with the float64 model, 200 scenarios at 40 dB-Hz, narrowband | 99.50 % | at least 99 % | `top_sweep` in `make nb-sweep-200` |
 | Worst peak-to-floor ratio error in the same sweep | 0.0080 dB | at most 0.1 dB | `top_sweep` in `make nb-sweep-200` |
@@ -814,9 +814,10 @@ Each line is a failing test, a missed target or a feature not yet built.
   is in a job of one block, so none of them ties powers summed over several
   blocks. The detect testbench compares its tie jobs with its bit-exact
   reference.
-- The exact detect check has run in every top-level entry of `make ci`, but
-  not yet in `make long`, `make nb-sweep-200` or `make wb-sweep-200`. It
-  passed on reduced sweeps of 8 narrowband and 4 wideband trials.
+- The exact detect check has run in every top-level entry of `make ci` and
+  in `top_speed_long` and `top_wb_t15` of `make long`, but not in
+  `top_wb_sweep`, `make nb-sweep-200` or `make wb-sweep-200`. It passed on
+  reduced sweeps of 8 narrowband and 4 wideband trials.
 - The transform checker names a transform by matching its input with the
   case's code replicas and wiped blocks and takes every other transform for
   a correlation, whose input is not compared with the model. A code or data
