@@ -195,19 +195,9 @@ in total.
 ==========
 
 Table 6 lists the rows and their results in the last complete run,
-``python3 scripts/mutants.py run --jobs 2`` on a clean clone. All 30 rows
-were killed, and none is waived. Rows 17 and 18 moved by four lines after
-that run, when a width check was added to the capture writer. Each was then
-planted by hand at its new line in a copy and killed by ``reset_frontend`` on
-the model without coverage: row 17 by the assertion
-``write_only_while_running``, row 18 by a record whose peak differs from the
-model's.
-
-The run of Table 6 was made on the RTL before the registered snapshot read
-and the held exponent sum of the transform, and ``make mutants`` has not been
-run on the present RTL. The registered snapshot read moved the statement of
-row 20 up one line, to line 225 of ``aq_capture.sv``, which ``mutants.tsv``
-now gives. Table 6 keeps line 226, where the row stood in that run.
+``python3 scripts/mutants.py run --jobs 2`` on a clean copy of the present
+RTL, which registers the snapshot read data and holds the transform's
+exponent sum. All 30 rows were killed, and none is waived.
 
 .. table:: Table 6. Mutants and results
 
@@ -232,7 +222,7 @@ now gives. Table 6 keeps line 226, where the row stood in that run.
    17  Capture    control   flip_constant           aq_capture_writer.sv:380             reset_frontend  killed
    18  Capture    control   invert_condition        aq_capture_writer.sv:379             reset_frontend  killed
    19  Capture    datapath  stuck_at_zero           aq_capture_packer.sv:57              basic           killed
-   20  Capture    datapath  stuck_at_zero           aq_capture.sv:226                    basic           killed
+   20  Capture    datapath  stuck_at_zero           aq_capture.sv:225                    basic           killed
    21  Common     control   stuck_at_zero           aq_async_fifo.sv:141                 async_fifo      killed
    22  Common     datapath  stuck_at_zero           aq_sync.sv:56                        sync            killed
    23  Sequencer  control   stuck_at_zero           aq_seq_job.sv:297                    abort_waiting   killed
@@ -246,8 +236,8 @@ now gives. Table 6 keeps line 226, where the row stood in that run.
    31  Store      datapath  stuck_at_zero           aq_store_mult.sv:41                  basic           killed
    ==  =========  ========  ======================  ===================================  ==============  ================
 
-That run took 2,756 s of wall time with two jobs, on six cores that other
-builds shared.
+That run took 2,107 s of wall time with two jobs, on eight cores that a
+layout and other test runs shared.
 
 3.1 Survivors
 -------------

@@ -26,7 +26,7 @@ target that measured it.
 | Search time, narrowband | 240,315 to 245,223 cycles per code per block for T = 1 to 17, and 265,114 for T = 64 | `make ci`, `make long` |
 | Detection, 200 scenarios at 40 dB-Hz | 99.50 % in both builds, on the RTL before the snapshot read registers | `make nb-sweep-200`, `make wb-sweep-200` |
 | Coverage | 98.8 % of lines, 98.8 % of branches, 88 of 96 cover points hit, 7 excluded and 1 not hit | entries `coverage` and `cover_points` of `make ci` |
-| Mutants | 30 of 30 killed, on the RTL before the snapshot read registers | `make mutants` |
+| Mutants | 30 of 30 killed | `make mutants` |
 | Synthesis at 600 MHz, before placement | +30.8 ps (narrowband) and +113.6 ps (wideband) worst setup slack | `make synth`, `make synth SYN_BUILD=wb` |
 | Layout at 600 MHz | with the port clock latency of the present constraints, the detect cell sum passes, the Winograd core fails hold by 1.4 ps and the capture fails setup by 41.6 ps and hold by 293.2 ps after global routing; 8 partitions passed before that change, and the detect lane, detect merge, whole replica, whole store and wideband kernels have no routed result (see Layout and Known issues) | `make pnr` |
 | Gate level, netlists of the RTL before the change of the snapshot read path | reset from X passes on both netlists, `registers` and `basic` pass on the narrowband netlist, and `wb_registers` and `wb_basic` on the wideband netlist | `make gate-reset`, `make gate-top`, with `GATE_BUILD=wb` for the wideband netlist |
@@ -842,11 +842,11 @@ Each line is a failing test, a missed target or a feature not yet built.
   only 30.8 ps, on a path through the first stage of a store product
   multiplier (see Synthesis). Both gate-level netlists are of the RTL before
   the registered snapshot read and the held exponent sum.
-- `make long`, `make nb-sweep-200`, `make wb-sweep-200` and `make mutants`
-  have not been run on the present RTL, which registers the snapshot read
-  data and holds the transform's exponent sum. Their figures (the T = 64
-  speed run, the detection rates and the 30 killed mutants) are of the RTL
-  before those changes. Every entry of `make ci` has run on it.
+- `make nb-sweep-200`, `make wb-sweep-200` and the entry `top_wb_sweep` of
+  `make long` have not been run on the present RTL, which registers the
+  snapshot read data and holds the transform's exponent sum. The detection
+  rates are of the RTL before those changes. `top_speed_long`, `top_wb_t15`
+  and `make mutants` have run on it and pass.
 - The detect lane layout was stopped in detailed routing when it passed
   8 GB of memory, after meeting setup (+46.7 ps at WC) and hold after clock
   tree synthesis, so it has no routed result. The radix-5 Winograd core
