@@ -475,18 +475,20 @@ Each partition, its reason and the state of its layout are listed below.
 | Partition | Top and parameters | Why | Layout |
 | --- | --- | --- | --- |
 | Sequencer | `aq_sequencer_flat`, `WIDEBAND=0` | whole unit | pass |
-| Host | `aq_host_flat`, `WIDEBAND=0` | whole unit, with the AXI ports | pass, RTL before the eight-bit CAP_BLOCKS |
+| Host | `aq_host_flat`, `WIDEBAND=0` | whole unit, with the AXI ports | pass, present constraints |
 | Capture | `aq_capture_flat`, `WIDEBAND=0` | whole unit with its 40 snapshot macros, the only partition with fe_clk and the clock crossings | fails, three runs, the third on the registered read path with setup -41.6 ps and hold -293.2 ps after global routing (see below) |
 | Replica carrier lane | `aq_replica_carrier` | one of five carrier NCO and wipe-off lanes | pass |
 | Transform twiddle multiplier | `aq_xf_cmul` | one of the four identical multipliers of the radix-5 kernel | pass |
 | Transform eight-point kernel | `aq_xf_p8` | the narrowband power-of-two kernel | pass |
 | Transform Winograd core | `aq_xf_wino5` | the rest of the radix-5 kernel's arithmetic | fails hold at BC by 1.4 ps, one run (see below) |
+| Transform two-point kernel | `aq_xf_p2` | the two twiddled radix-2 butterflies of the wideband 32-point pass | pass, present constraints |
+| Transform sixteen-point kernel | `aq_xf_p16` | the split-radix 16-point kernel of the wideband build | not run |
 | Store product lane | `aq_store_cmul`, `LEFT_MAX=16 AMOUNT_W=5` | one of five conjugate multipliers, with the parameters of the store | pass |
 | Detect lane | `aq_detect_lane` | one of five lanes, at full size with seven accumulator slots of 1,000 words | stopped in detailed routing (see below) |
 | Detect merge | `aq_detect_merge` | whole sub-module | not run |
 | Detect result | `aq_detect_result` | whole sub-module | pass |
 | Detect top-K list | `aq_detect_topk` | one of five lists | pass |
-| Detect cell sum | `aq_detect_cell_sum` | whole sub-module | pass, with the port clock latency |
+| Detect cell sum | `aq_detect_cell_sum` | whole sub-module | pass, present constraints |
 
 Some logic is in no partition, because it shares a module with a larger
 sub-module or was not run: the transform's own sequencer, address generator,
@@ -637,9 +639,45 @@ rerun.
 
 The figures below are printed by `make pnr` for each partition whose run has
 finished. Slacks are the worst slack and the total negative slack with
-propagated clocks and extracted parasitics.
+propagated clocks and extracted parasitics. The first table gives the runs
+with the present constraints, whose port budgets count from the median
+register pin (Port budgets of partitions) and whose hold repair aims 60 ps
+past zero. All are of the present RTL.
 
-| Figure | Sequencer | Host | Detect result |
+| Figure | Host | Detect cell sum | Wideband two-point kernel |
+| --- | --- | --- | --- |
+| Top and parameters | `aq_host_flat`, `WIDEBAND=0` | `aq_detect_cell_sum` | `aq_xf_p2` |
+| Result | pass | pass | pass |
+| Port reference pin, arrival late and early | 191.9 ps, 111.8 ps | 133.9 ps, 67.0 ps | 253.4 ps, 158.4 ps |
+| Hold buffers after clock tree synthesis | 1,992 | 511 | 4,677 |
+| Standard cells | 10,776 | 1,990 | 29,828 |
+| Macros | 0 | 0 | 0 |
+| Area, cells and macros | 1,386 um2 | 298 um2 | 4,151 um2 |
+| Die area | 3,424 um2 | 811 um2 | 10,134 um2 |
+| Setup at WC, worst and TNS | +62.1 ps, 0.0 ps | +595.3 ps, 0.0 ps | +525.1 ps, 0.0 ps |
+| Setup at BC, worst and TNS | +209.9 ps, 0.0 ps | +816.5 ps, 0.0 ps | +804.5 ps, 0.0 ps |
+| Hold at WC, worst and TNS | +71.8 ps, 0.0 ps | +70.3 ps, 0.0 ps | +83.6 ps, 0.0 ps |
+| Hold at BC, worst and TNS | +55.4 ps, 0.0 ps | +57.2 ps, 0.0 ps | +53.8 ps, 0.0 ps |
+| Routed nets | 11,230 of 11,230 | 2,128 of 2,128 | 29,843 of 29,843 |
+| Router DRC violations | 0 | 0 | 0 |
+| Ports with both delays | 951 (60 constant, 22 unconnected, 0 untimed) | 197 (0 constant, 0 unconnected, 0 untimed) | 342 (0 constant, 0 unconnected, 0 untimed) |
+| Run time and peak memory | 31 min, 4.4 GB, `PNR_CORES=6` | 8 min, 2.2 GB, `PNR_CORES=5` | 65 min, 9.9 GB, `PNR_CORES=6` |
+
+The hold buffers are most of the growth over the cell counts of synthesis.
+Every port is now held for 50 ps plus the 60 ps margin against a clock that
+arrives with the partition's own registers, so every register-driven output
+and every short input path gets a chain of buffers. The earlier runs of the
+cell sum gave +546.7 ps and +13.6 ps at BC hold with a `clk_io` source
+latency and a 30 ps margin, and +644.8 ps and +10.0 ps at WC with no port
+clock latency. The earlier host run is in the next table.
+
+The tables below give the runs with earlier constraints. The sequencer, the
+host, the detect result and the top-K list were timed from the ideal edge
+with no clock latency on the ports, and the host run is of the RTL before
+CAP_BLOCKS was widened to eight bits, which adds one flip-flop and one
+register read bit to the host.
+
+| Figure | Sequencer | Host, earlier run | Detect result |
 | --- | --- | --- | --- |
 | Result | pass | pass | pass |
 | Standard cells | 12,352 | 9,354 | 9,825 |
@@ -654,33 +692,28 @@ propagated clocks and extracted parasitics.
 | Router DRC violations | 0 | 0 | 0 |
 | Ports with both delays | 928 (7 constant, 0 unconnected, 0 untimed) | 950 (60 constant, 22 unconnected, 0 untimed) | 262 (0 constant, 0 unconnected, 0 untimed) |
 
-The table goes on with the smaller detect partitions.
+The table goes on with the top-K list and the Winograd core. The Winograd
+core was laid out with the `clk_io` source latency and a hold margin of
+30 ps.
 
-| Figure | Detect top-K list | Detect cell sum | Transform Winograd core |
-| --- | --- | --- | --- |
-| Result | pass | pass | fail, hold at BC |
-| Port clock, late and early | ideal edge | median pin, 133.9 ps, 67.0 ps | `clk_io` latency, 229.8 ps, 137.4 ps |
-| Standard cells | 6,163 | 1,990 | 21,444 |
-| Macros | 0 | 0 | 0 |
-| Area, cells and macros | 859 um2 | 298 um2 | 3,102 um2 |
-| Die area | 2,450 um2 | 811 um2 | 7,671 um2 |
-| Setup at WC, worst and TNS | +533.9 ps, 0.0 ps | +595.3 ps, 0.0 ps | +205.9 ps, 0.0 ps |
-| Setup at BC, worst and TNS | +770.1 ps, 0.0 ps | +816.5 ps, 0.0 ps | +527.8 ps, 0.0 ps |
-| Hold at WC, worst and TNS | +21.7 ps, 0.0 ps | +70.3 ps, 0.0 ps | +60.0 ps, 0.0 ps |
-| Hold at BC, worst and TNS | +49.6 ps, 0.0 ps | +57.2 ps, 0.0 ps | -1.4 ps, -4.4 ps (5 endpoints) |
-| Routed nets | 6,161 of 6,161 | 2,128 of 2,128 | 21,503 of 21,503 |
-| Router DRC violations | 0 | 0 | 0 |
-| Ports with both delays | 454 (0 constant, 0 unconnected, 0 untimed) | 197 (0 constant, 0 unconnected, 0 untimed) | 470 (10 constant, 0 unconnected, 0 untimed) |
-| Run time and peak memory | see below | 8 min, 2.2 GB, `PNR_CORES=5` | 92 min, 7.6 GB, `PNR_CORES=4` |
+| Figure | Detect top-K list | Transform Winograd core |
+| --- | --- | --- |
+| Result | pass | fail, hold at BC |
+| Port clock, late and early | ideal edge | `clk_io` latency, 229.8 ps, 137.4 ps |
+| Standard cells | 6,163 | 21,444 |
+| Macros | 0 | 0 |
+| Area, cells and macros | 859 um2 | 3,102 um2 |
+| Die area | 2,450 um2 | 7,671 um2 |
+| Setup at WC, worst and TNS | +533.9 ps, 0.0 ps | +205.9 ps, 0.0 ps |
+| Setup at BC, worst and TNS | +770.1 ps, 0.0 ps | +527.8 ps, 0.0 ps |
+| Hold at WC, worst and TNS | +21.7 ps, 0.0 ps | +60.0 ps, 0.0 ps |
+| Hold at BC, worst and TNS | +49.6 ps, 0.0 ps | -1.4 ps, -4.4 ps (5 endpoints) |
+| Routed nets | 6,161 of 6,161 | 21,503 of 21,503 |
+| Router DRC violations | 0 | 0 |
+| Ports with both delays | 454 (0 constant, 0 unconnected, 0 untimed) | 470 (10 constant, 0 unconnected, 0 untimed) |
+| Run time and peak memory | see below | 92 min, 7.6 GB, `PNR_CORES=4` |
 
-The detect cell sum was laid out with the port budgets counted from its
-median register pin, as described under Port budgets of partitions, and a
-hold margin of 60 ps. The repair after clock tree synthesis inserted 511
-hold buffers, which is why it has more cells than in its earlier runs
-(+546.7 ps and +13.6 ps at BC hold with a `clk_io` source latency and a 30 ps
-margin, and +644.8 ps and +10.0 ps at WC with no port clock latency). The
-Winograd core was laid out with the `clk_io` source latency and a hold
-margin of 30 ps. It failed hold at BC by 1.4 ps on five outputs driven
+The Winograd core failed hold at BC by 1.4 ps on five outputs driven
 straight from registers (`out_re[19]` the worst), which the repair had left
 at +30 ps on estimated parasitics.
 
@@ -704,12 +737,10 @@ The table goes on with the transform, replica and store partitions.
 The sequencer and host figures come from `make pnr-report` on their finished
 `make pnr` runs, repeated after a fix to the port check of
 `syn/pnr_report.tcl`. The other figures come from `make pnr` itself, on two
-cores each (`PNR_CORES=2`) that other jobs shared, in 9 minutes (detect cell
-sum), 28 minutes (top-K list and carrier lane), 47 minutes (detect result),
-54 minutes (twiddle multiplier), 61 minutes (store product lane) and 2 hours
-15 minutes (eight-point kernel, 7.9 GB at its peak in detailed routing). The
-host layout is of the RTL before CAP_BLOCKS was widened to eight bits, which
-adds one flip-flop and one register read bit to the host. The eight-point
+cores each (`PNR_CORES=2`) that other jobs shared, in 28 minutes (top-K list
+and carrier lane), 47 minutes (detect result), 54 minutes (twiddle
+multiplier), 61 minutes (store product lane) and 2 hours 15 minutes
+(eight-point kernel, 7.9 GB at its peak in detailed routing). The eight-point
 kernel and the twiddle multiplier passed on their second runs. Their first
 runs were stopped in detailed routing, with 5,927 and 1,171 violations after
 the first router iteration, to free cores for a CI measurement.
