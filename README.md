@@ -906,8 +906,8 @@ Each line is a failing test, a missed target or a feature not yet built.
   store's banks, settings table, narrowing and scan, and the merge, job
   state, exponent table and context registers of `aq_detect`. The
   hierarchical layouts under Hard blocks would cover it, and have not been
-  run. The wideband kernels (`aq_xf_p16`, `aq_xf_p2`) are in no partition
-  either.
+  run. The wideband sixteen-point kernel (`aq_xf_p16`) has not been laid
+  out either.
 - No hierarchical layout (`PNR_BLOCKS`) has been run, only the synthesis of
   each top with its blocks on unrouted abstracts. Blocks cannot contain
   blocks, so the radix-5 kernel is not a block of the transform. In a top
