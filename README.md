@@ -29,7 +29,7 @@ target that measured it.
 | Mutants | 30 of 30 killed | `make mutants` |
 | Synthesis at 600 MHz, before placement | +30.8 ps (narrowband) and +113.6 ps (wideband) worst setup slack | `make synth`, `make synth SYN_BUILD=wb` |
 | Layout at 600 MHz | with the port clock latency of the present constraints, the detect cell sum passes, the Winograd core fails hold by 1.4 ps and the capture fails setup by 41.6 ps and hold by 293.2 ps after global routing; 8 partitions passed before that change, and the detect lane, detect merge, whole replica, whole store and wideband kernels have no routed result (see Layout and Known issues) | `make pnr` |
-| Gate level, netlists of the RTL before the change of the snapshot read path | reset from X passes on both netlists, `registers` and `basic` pass on the narrowband netlist, and `wb_registers` and `wb_basic` on the wideband netlist | `make gate-reset`, `make gate-top`, with `GATE_BUILD=wb` for the wideband netlist |
+| Gate level | reset from X passes on both netlists, `registers` and `basic` pass on the narrowband netlist, and `wb_registers` and `wb_basic` on the wideband netlist | `make gate-reset`, `make gate-top`, with `GATE_BUILD=wb` for the wideband netlist |
 
 ## Block diagram
 
@@ -283,29 +283,29 @@ and both need `FLOW_HOME` and a finished `make synth` of the same build.
 netlist. A netlist of the wrong build also fails `registers` and
 `wb_registers`, which read the build register.
 
-The next table gives the last run of each check. Both netlists were made
-from the same RTL, as it stood before the change of the snapshot read path,
-and no gate-level check has run on the RTL with that change. In the report of
-`make synth` the narrowband netlist has 373,164 standard cells and 405
-macros, and the wideband netlist 385,296 standard cells and 413 macros.
+The next table gives the last run of each check. Both netlists are those of
+the Synthesis section, made from the present RTL (374,790 standard cells and
+405 macros narrowband, 387,007 and 413 wideband).
 
 | Check | Target | Simulator and cells | Result | Run time | Peak memory |
 | --- | --- | --- | --- | --- | --- |
-| Reset from X, narrowband | `make gate-reset` | Icarus Verilog, the flow's ASAP7 Verilog cell models | pass, 2,337 checks, none unknown | 4.3 min (compile 134 s, run 113 s) | 4.2 GB |
-| Top-level test `registers` | `make gate-top GATE_TESTS=registers` | Verilator, flat netlist of Liberty functions | pass, 495 cycles | 31 min (netlist rewrite 289 s, model build 1,550 s, run 1 s) | 5.1 GB |
-| Top-level test `basic` | `make gate-top GATE_TESTS=basic` | Verilator, flat netlist of Liberty functions | pass, one job from descriptor to record, 261,966 cycles | 251 s (model of the run above) | 0.1 GB |
-| Reset from X, wideband | `make gate-reset GATE_BUILD=wb` | Icarus Verilog, the flow's ASAP7 Verilog cell models | pass, 2,333 checks, none unknown | 2.0 min (compile 73 s, run 45 s) | 4.2 GB |
-| Top-level test `wb_registers` | `make gate-top GATE_BUILD=wb` | Verilator, flat netlist of Liberty functions | pass, 495 cycles | 42 min (netlist rewrite 193 s, model build 2,350 s, run 1 s) | 5.3 GB |
-| Top-level test `wb_basic` | `make gate-top GATE_BUILD=wb` | Verilator, flat netlist of Liberty functions | pass, one job from descriptor to record, 1,251,574 cycles | 50 min (model of the run above) | 0.03 GB |
+| Reset from X, narrowband | `make gate-reset` | Icarus Verilog, the flow's ASAP7 Verilog cell models | pass, 2,337 checks, none unknown | 2.6 min (compile 89 s, run 61 s) | 4.2 GB |
+| Top-level test `registers` | `make gate-top GATE_TESTS="registers basic"` | Verilator, flat netlist of Liberty functions | pass, 495 cycles | 29 min (netlist rewrite 178 s, model build 1,543 s, run 2 s) | 5.1 GB |
+| Top-level test `basic` | the same run | Verilator, flat netlist of Liberty functions | pass, one job from descriptor to record, 261,976 cycles | 742 s (model of the run above) | 0.03 GB |
+| Reset from X, wideband | `make gate-reset GATE_BUILD=wb` | Icarus Verilog, the flow's ASAP7 Verilog cell models | pass, 2,333 checks, none unknown | 2.4 min (compile 78 s, run 60 s) | 4.4 GB |
+| Top-level test `wb_registers` | `make gate-top GATE_BUILD=wb` | Verilator, flat netlist of Liberty functions | pass, 495 cycles | 33 min (netlist rewrite 178 s, model build 1,823 s, run 2 s) | 5.6 GB |
+| Top-level test `wb_basic` | the same run | Verilator, flat netlist of Liberty functions | pass, one job from descriptor to record, 1,251,581 cycles | 37 min (model of the run above) | 0.03 GB |
 
-Both wideband tests ran in one `make gate-top GATE_BUILD=wb` of 92 minutes,
-in which `wb_basic` used the model built for `wb_registers`. The narrowband
-model simulates 1,042 cycles per second on one core, measured on `basic`,
-and the wideband model 420, measured on `wb_basic`. Run times are wall-clock
-times on the shared machine described under Synthesis, with two cores
-allowed. In the wideband runs peak memory is the largest resident set of one
-process, from `/usr/bin/time -v` for the reset check and the model build and
-from sampling every 2 s for `wb_basic`.
+Both narrowband tests ran in one `make gate-top` of 41 minutes and both
+wideband tests in one `make gate-top GATE_BUILD=wb` of 71 minutes, in which
+the second test used the model built for the first. The records of `basic`
+and `wb_basic` match the float64 model in every field but the power
+mantissas, which differ by at most 0.0036 dB. On the shared machine the
+narrowband model simulated 353 cycles per second and the wideband model 558,
+where an earlier, less loaded run of the narrowband model gave 1,042. Run
+times are wall-clock times on the shared machine described under Synthesis,
+with two cores allowed. Peak memory is the largest resident set of one
+process, from `/usr/bin/time -v` and from sampling every 2 s.
 
 The reset check starts every flip-flop and macro output at X, holds the inputs
 idle, and releases `rst_n` after 16 clocks and `fe_rst_n` after 4 front-end
@@ -871,8 +871,7 @@ Each line is a failing test, a missed target or a feature not yet built.
   of each port's own register. Neither has been made (see Layout).
 - The narrowband build of the present RTL meets 600 MHz before placement by
   only 30.8 ps, on a path through the first stage of a store product
-  multiplier (see Synthesis). Both gate-level netlists are of the RTL before
-  the registered snapshot read and the held exponent sum.
+  multiplier (see Synthesis).
 - `make nb-sweep-200`, `make wb-sweep-200` and the entry `top_wb_sweep` of
   `make long` have not been run on the present RTL, which registers the
   snapshot read data and holds the transform's exponent sum. The detection
@@ -921,12 +920,9 @@ Each line is a failing test, a missed target or a feature not yet built.
   cells more than in the flat store.
 - At gate level only `registers` and `basic` have run on the narrowband
   netlist, and `wb_registers` and `wb_basic` on the wideband netlist. A model
-  build with the netlist rewrite takes 31 minutes (narrowband) and 42 minutes
-  (wideband), and the models simulate about 1,000 and 420 cycles per second,
-  so the longer top-level tests have not been run on a netlist.
-- Both netlists of the gate-level runs were made from the RTL before the
-  change of the snapshot read path. No gate-level check has run on the RTL
-  with that change.
+  build with the netlist rewrite takes 29 minutes (narrowband) and 33 minutes
+  (wideband), and the models simulate a few hundred to about 1,000 cycles
+  per second, so the longer top-level tests have not been run on a netlist.
 - A probe of `basic` on the netlist of an earlier RTL gave a wrong record.
   The likely cause, the store's signed shift index, was fixed before the
   narrowband netlist of the gate-level runs was made, but it was not
