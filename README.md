@@ -861,14 +861,19 @@ Each line is a failing test, a missed target or a feature not yet built.
   out, so a path between units is timed only before placement, where the
   whole narrowband design has a setup margin of 30.8 ps (see Synthesis).
 - The capture partition fails at 600 MHz after three layout runs. Its best
-  figures come from the third, on the registered snapshot read path with the
-  port clock latency: after the repair that follows global routing, with
-  estimated parasitics, setup fails by 41.6 ps at WC on the port-to-port path
-  `snap_req` to `snap_gnt`, and hold fails by up to 293.2 ps on outputs
-  driven by registers that the tree clocks well ahead of its median. The
-  likely fixes are a port budget for `snap_req`, which comes straight from a
-  register of the replica's fetch, and port latencies that follow the clock
-  of each port's own register. Neither has been made (see Layout).
+  figures come from the third, on the registered snapshot read path with a
+  `clk_io` source latency: after the repair that follows global routing,
+  with estimated parasitics, setup fails by 41.6 ps at WC on the
+  port-to-port path `snap_req` to `snap_gnt`, and hold fails by up to
+  293.2 ps on register-driven outputs. The constraints of that run put the
+  WC-to-BC spread of the clock tree (303 ps) on every port path, which alone
+  explains the setup failure. The worst hold outputs also leave registers
+  that the tree clocks about 200 ps ahead of its BC median (464 ps against
+  666.6 ps), and the present constraints, which count the port budgets from
+  the median register pin at each corner, still ask that much hold delay of
+  them. `snap_req` now has the budget of a register output. The cell sum,
+  host and two-point kernel pass with the present constraints, but the
+  capture has not been laid out again.
 - The narrowband build of the present RTL meets 600 MHz before placement by
   only 30.8 ps, on a path through the first stage of a store product
   multiplier (see Synthesis).
