@@ -625,8 +625,9 @@ An earlier form of the hook set a source latency on `clk_io` instead, the
 latest median arrival for setup and the earliest for hold. OpenSTA applies
 the late value to every late clock and the early one to every early clock,
 whatever the corner, so the difference between the WC and BC trees (303 ps
-in the capture) landed on every port path: the capture's port-to-port setup
-failure and its hold failures on outputs in the run below came from that.
+in the capture) landed on every port path. The capture's port-to-port setup
+failure in the run below came from that, and so did part of its hold
+failures on outputs.
 The Winograd core and the first cell sum run had that form as well.
 
 The partitions laid out before either form (sequencer, host, detect
