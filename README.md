@@ -135,18 +135,18 @@ listed known failure (`dv/known_failures.txt`) is reported as XFAIL on the
 closing lines and does not fail the run.
 
 `.ci/run` was last run in a clean clone on the eight-core machine, with
-`CI=true` and an empty `HOME`. It took 26 minutes 47 seconds, and the
-runner reported 1,598 s of wall time and 9,671 s of processor time in its
-tests: 81 passed, none failed, and the two known failures `top_clip_reuse`
+`CI=true` and an empty `HOME`. It took 26 minutes 51 seconds, and the
+runner reported 1,609 s of wall time and 9,909 s of processor time in its
+tests: 84 passed, none failed, and the two known failures `top_clip_reuse`
 and `cover_points` failed as listed. It was not alone on the machine. A
-layout with four threads and two synthesis runs of one core each ran beside
-it for the whole run, so the time on eight free cores is not known, and is
+layout with six threads and a detection sweep of three jobs ran beside it
+for the whole run, so the time on eight free cores is not known, and is
 expected to be shorter.
 
 The two-core time was last measured on an earlier commit, in a clean clone
 under `taskset -c 0,1`: 79 minutes (4,761 s), with 9,218 s of processor
-time in its tests. The present suite takes 5 % more processor time, which
-puts a two-core run at about 83 minutes. That has not been measured. An
+time in its tests. The present suite takes 7.5 % more processor time, which
+puts a two-core run at about 85 minutes. That has not been measured. An
 earlier six-core run of that commit took 37 minutes (2,190 s).
 
 `make -j3 wb-sweep-200` runs the wideband sweep over the 200 trials of the
@@ -966,8 +966,8 @@ Each line is a failing test, a missed target or a feature not yet built.
   `make nb-sweep-200` runs it, and CI does not check the narrowband
   detection rate on each landing.
 - `.ci/run` took 27 minutes on eight cores that it shared with a layout and
-  two synthesis runs, and 79 minutes on two cores for an earlier suite with
-  5 % less processor time (see Build and test). Its time on eight free cores
+  a detection sweep, and 79 minutes on two cores for an earlier suite with
+  7.5 % less processor time (see Build and test). Its time on eight free cores
   and the two-core time of the present suite have not been measured.
 - The mutant runs are not part of `make ci`. The 30 rows and their 16
   baselines rebuild and rerun whole tests, which would take `make ci` past its
