@@ -1083,9 +1083,11 @@ the resolution and the gap after the wipe-off and after the last stage. Both
 misses are near-ties. In both, the wipe-off input moves the gap most, through
 the phase rounding of the 1,024-entry carrier table that the specification
 prescribes, and each later stage moves it by no more than about the
-resolution. Neither miss points to an arithmetic fault of the design. Both
-runs were made on the RTL before the registered snapshot read and the held
-exponent sum of the transform.
+resolution. Neither miss points to an arithmetic fault of the design. The
+stage figures of Table 17 come from runs on the RTL before the registered
+snapshot read and the held exponent sum of the transform. Both sweeps were
+run again on the present RTL and gave the same rates, the same misses and
+the same gap and resolution at each.
 
 .. table:: Table 17. Misses
 

@@ -24,7 +24,7 @@ target that measured it.
 | Tests | every entry of `make ci` passes, apart from the known failures `top_clip_reuse` and `cover_points` | `make ci` |
 | Transform | 88.75 dB and 86.74 dB SQNR, 5,374 and 26,150 cycles, at 5,000 and 20,000 points | `make ci` |
 | Search time, narrowband | 240,315 to 245,223 cycles per code per block for T = 1 to 17, and 265,114 for T = 64 | `make ci`, `make long` |
-| Detection, 200 scenarios at 40 dB-Hz | 99.50 % in both builds, on the RTL before the snapshot read registers | `make nb-sweep-200`, `make wb-sweep-200` |
+| Detection, 200 scenarios at 40 dB-Hz | 99.50 % in both builds | `make nb-sweep-200`, `make wb-sweep-200` |
 | Coverage | 98.8 % of lines, 98.8 % of branches, 88 of 96 cover points hit, 7 excluded and 1 not hit | entries `coverage` and `cover_points` of `make ci` |
 | Mutants | 30 of 30 killed | `make mutants` |
 | Synthesis at 600 MHz, before placement | +30.8 ps (narrowband) and +113.6 ps (wideband) worst setup slack | `make synth`, `make synth SYN_BUILD=wb` |
@@ -846,9 +846,8 @@ Each line is a failing test, a missed target or a feature not yet built.
   blocks. The detect testbench compares its tie jobs with its bit-exact
   reference.
 - The exact detect check has run in every top-level entry of `make ci` and
-  in `top_speed_long` and `top_wb_t15` of `make long`, but not in
-  `top_wb_sweep`, `make nb-sweep-200` or `make wb-sweep-200`. It passed on
-  reduced sweeps of 8 narrowband and 4 wideband trials.
+  in `top_speed_long` and `top_wb_t15` of `make long`, `make nb-sweep-200`
+  and `make wb-sweep-200`, but not in `top_wb_sweep`.
 - The transform checker names a transform by matching its input with the
   case's code replicas and wiped blocks and takes every other transform for
   a correlation, whose input is not compared with the model. A code or data
@@ -877,11 +876,9 @@ Each line is a failing test, a missed target or a feature not yet built.
 - The narrowband build of the present RTL meets 600 MHz before placement by
   only 30.8 ps, on a path through the first stage of a store product
   multiplier (see Synthesis).
-- `make nb-sweep-200`, `make wb-sweep-200` and the entry `top_wb_sweep` of
-  `make long` have not been run on the present RTL, which registers the
-  snapshot read data and holds the transform's exponent sum. The detection
-  rates are of the RTL before those changes. `top_speed_long`, `top_wb_t15`
-  and `make mutants` have run on it and pass.
+- The entry `top_wb_sweep` of `make long` (a known failure, above) has not
+  been run on the present RTL. `make nb-sweep-200`, `make wb-sweep-200`,
+  `top_speed_long`, `top_wb_t15` and `make mutants` have run on it and pass.
 - The detect lane layout was stopped in detailed routing when it passed
   8 GB of memory, after meeting setup (+46.7 ps at WC) and hold after clock
   tree synthesis, so it has no routed result. The radix-5 Winograd core
