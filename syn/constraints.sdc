@@ -35,8 +35,7 @@ source $::env(AQ_SYN_HOME)/port_delays.tcl
 aq_engine_delays clk_io "" $clk_period
 
 if {$has_fe_clk} {
-  lassign [aq_port_domains [all_inputs -no_clocks]] engine_inputs fe_inputs
-  lassign [aq_port_domains [all_outputs]] engine_outputs fe_outputs
+  lassign [aq_domain_ports fe] fe_inputs fe_outputs
   aq_default_delays fe_clk "" $fe_clk_period $fe_inputs $fe_outputs
 }
 

@@ -35,7 +35,7 @@ set median_early [get_property $reference_pin arrival_min_rise]
 # -----------------------------------------------------------------------------
 # Port delays
 # -----------------------------------------------------------------------------
-lassign [aq_engine_ports] inputs outputs
+lassign [aq_domain_ports engine] inputs outputs
 if {[llength $inputs] > 0} {
   unset_input_delay -clock clk_io $inputs
 }

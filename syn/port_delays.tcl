@@ -31,10 +31,11 @@ proc aq_port_domains {ports} {
   return [list $clk_ports $fe_ports]
 }
 
-# Engine-domain ports of the design: inputs other than clocks, and outputs
-proc aq_engine_ports {} {
-  lassign [aq_port_domains [all_inputs -no_clocks]] inputs
-  lassign [aq_port_domains [all_outputs]] outputs
+# Inputs other than clocks, and outputs, of one domain (engine or fe)
+proc aq_domain_ports {domain} {
+  set index [expr {$domain eq "fe" ? 1 : 0}]
+  set inputs  [lindex [aq_port_domains [all_inputs -no_clocks]] $index]
+  set outputs [lindex [aq_port_domains [all_outputs]] $index]
   return [list $inputs $outputs]
 }
 
@@ -112,7 +113,7 @@ proc aq_partition_budgets {clock reference period} {
 # All engine-domain delays
 # -----------------------------------------------------------------------------
 proc aq_engine_delays {clock reference period} {
-  lassign [aq_engine_ports] inputs outputs
+  lassign [aq_domain_ports engine] inputs outputs
   aq_default_delays $clock $reference $period $inputs $outputs
   aq_partition_budgets $clock $reference $period
 }
