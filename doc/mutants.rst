@@ -11,8 +11,10 @@ under the build folder and runs the test named for it on that copy. The
 files under ``rtl`` never carry a mutant, and the design has no switch that
 selects one. A mutant is killed when its test fails.
 
-The mutants are kept in one table, ``dv/mutants/mutants.tsv``, which is
-committed before any run. Table 1 lists its columns.
+The mutants are kept in one table, ``dv/mutants/mutants.tsv``. A row is
+committed before its first run. Rows 9 to 23 are the exception, because they
+were committed together with the results of their first run (section 3.3).
+Table 1 lists the columns of the table.
 
 .. table:: Table 1. Columns of the mutant table
 
@@ -42,9 +44,12 @@ by the words of its identifiers (for example ``valid``, ``state`` and
 ``count`` against ``re``, ``sum`` and ``data``). A line with as many of one as
 of the other is not drawn.
 
-The lines of each unit and class are put in order once by ``shuf`` with a fixed
-random source, so the same sources give the same draw. The first lines in that
-order that take an operator become rows. The operator of a line is chosen from
+A line is free when no row of ``mutants.tsv`` or ``removed.tsv`` holds it.
+Each draw puts the free lines of a unit and class in order with ``shuf`` and
+a fixed random source, so the same sources and tables give the same draw. The
+first lines in that order that take an operator become rows. A later draw of
+the same unit and class orders a shorter list, so its order is not the rest
+of the first one. The operator of a line is chosen from
 the operators that apply to it by a hash of its file, number and text. Table 2
 lists the operators.
 
@@ -81,10 +86,11 @@ that CI runs for that entry.
 Rows are only added. A row leaves the table only when its mutant does not
 build or its line is gone from the sources, and it then moves to
 ``dv/mutants/removed.tsv`` with the reason, so that a later draw skips its
-line. When a file is restructured, the line number of each of its rows is
-moved to the line that now holds the row's unchanged statement. A row whose
-mutant survives keeps its line
-and gets a test that kills it, or is shown equivalent in
+line. When a change moves the statement of a row, the row's line number is
+moved to the line that now holds the unchanged statement. Until then,
+``scripts/mutants.py`` plants the row on the only line that holds its old
+text. A row whose mutant survives keeps its line and gets a test that kills
+it, or is shown equivalent in
 ``dv/mutants/waivers.tsv``, which may hold at most two rows, each with a
 reason.
 
@@ -242,7 +248,8 @@ layout and other test runs shared.
 3.1 Survivors
 -------------
 
-Six rows survived their first test and now name the test that kills them.
+Six rows survived their first test. Rows 10, 12, 15, 16 and 22 now name a
+test that kills them, and row 28 keeps ``basic``, which was made stricter.
 
 * Row 10 sets the slot probe index to zero, which only matters in a group of
   more than one block. ``back_to_back`` runs jobs of one block only, so the row
@@ -280,8 +287,9 @@ Six rows survived their first test and now name the test that kills them.
   with the model's replica and wipe-off and asks for 40 dB (55 dB is measured
   on the design), so ``basic`` kills the row (32 dB on the mutant).
 
-Row 23 replaced row 11, which did not build (``'0`` assigned to an enum
-state). Its rule test was ``back_to_back``, which has no abort, so it was set
+Row 11 did not build (``'0`` assigned to an enum state) and moved to
+``removed.tsv``. A second draw of the sequencer's control lines then added
+row 23. Its rule test was ``back_to_back``, which has no abort, so it was set
 to ``abort_waiting`` in ``dv/mutants/top_mutant_tests.py`` before its first
 run. That test aborts a job that waits for its block and checks the ABORTED
 record and ABORT_SEQ.
@@ -290,3 +298,61 @@ record and ABORT_SEQ.
 -----------
 
 No row is waived, and ``dv/mutants/waivers.tsv`` holds only its header.
+
+3.3 Table history
+-----------------
+
+No row has been redrawn and no fault rewritten. Every row keeps the file, old
+text and new text that it had when it was first committed, and rows have only
+been added. Row 11 is the only row that left the table, because its mutant
+did not build, so it never ran against its test. No survivor left the table,
+so no row has come back.
+
+Rows 9 to 31 are exactly the rows that the draw gives on the committed
+sources they were drawn from, with row 23 drawn once row 11 is in
+``removed.tsv``. Row 23 is not the line that came next in the first order of
+the sequencer's control lines (line 310 of ``aq_seq_loop.sv``), because the
+second draw shuffled the free lines again. Rows 1 to 8 cannot be reproduced
+in this way. The draw does not give them from the transform RTL of the time
+they were committed, and line 76, where row 1 was first recorded, never held
+its statement in a committed source.
+
+Rows 9 to 23 were committed together with the results of their first run,
+the tests written for their survivors and the removal of row 11, so their
+rule tests appear in no commit. Rows 1 to 8 and 24 to 31 were committed
+before any recorded run. No run log is committed, and the results of every
+run, the survivals of section 3.1 included, are recorded in this document
+only.
+
+Table 7 lists every change to a row after its draw. A line change keeps the
+statement's text, and the old text sits on the new line.
+
+.. table:: Table 7. Changes to rows after their draw
+
+   ===  ==========  ============  =============  =========================================
+   Row  Change      Before        After          Reason
+   ===  ==========  ============  =============  =========================================
+   1    Line        76            84             Line 76 never held the statement
+   5    Line        337           327            Three-stage multipliers and the shared
+                                                 kernel pipeline
+   6    Line        199           187            As row 5
+   7    Line        182           168            Shared kernel pipeline
+   8    Line        146           132            Shared kernel pipeline
+   10   Test        back_to_back  disparate      Survived its first run
+   12   Line        464           497            Epoch counter
+   12   Test        basic         seq_saturated  Survived its first run
+   15   Test        reset_engine  fetch_chip     Survived its first run
+   16   Test        basic         zero_power     Survived its first run
+   17   Line        376           380            Eight-bit CAP_BLOCKS
+   18   Line        375           379            Eight-bit CAP_BLOCKS
+   20   Line        223           226, then 225  Epoch counter, then the registered
+                                                 snapshot read
+   22   Test        async_fifo    sync           Survived its first run
+   23   Line        264           297            Epoch counter
+   23   Test        back_to_back  abort_waiting  Rule test has no abort, set before the
+                                                 first run
+   28   Test check  basic         basic          Survived its first run, so ``basic``
+                                                 gained the transform input check
+   30   Line        622           623            Store shift views indexed by unsigned
+                                                 bits
+   ===  ==========  ============  =============  =========================================
