@@ -98,6 +98,10 @@ def main():
     parser.add_argument("--build-dir", type=Path, default=REPO / "build" / "top_mutants")
     parser.add_argument("--jobs", type=int, default=1)
     parser.add_argument("--wall-limit", type=int, default=3600)
+    parser.add_argument("--no-coverage", action="store_true",
+                        help="use a model without coverage, which simulates twice as fast")
+    parser.add_argument("--quick-build", action="store_true",
+                        help="with --no-coverage, compile the model at -O1")
     args = parser.parse_args()
 
     # Settings of the top-level runner that these tests do not change
@@ -109,7 +113,6 @@ def main():
     args.batches = 1
     args.speed_blocks = list(top.SPEED_BLOCKS)
     args.standin = []
-    args.no_coverage = False
     ctx = top.Context(args)
 
     failed = 0

@@ -462,6 +462,15 @@ COVERAGE_FLAGS = ["--coverage-line", "--coverage-user", COVERAGE_SCOPE]
 COMPILER_FLAGS = "OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O2"
 PLAIN_COMPILER_FLAGS = "OPT_FAST=-O2 OPT_SLOW=-O0 OPT_GLOBAL=-O2"
 
+# A model for a few short runs (the mutants) compiles faster at -O1
+QUICK_COMPILER_FLAGS = "OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O1"
+
+
+# Plusargs for every simulation, from the environment (the mutant runs select
+# their fault in the schema copy this way)
+def extra_plusargs():
+    return os.environ.get("AQ_SIM_PLUSARGS", "").split()
+
 
 def model_root():
     return Path(os.environ.get("AQ_BUILD", REPO / "build")).resolve() / "models" / "top"
@@ -480,8 +489,9 @@ class Builder:
     """One model per build, shared by every test and process through a file lock."""
 
     def __init__(self, root, standin=None, coverage=True, gate=None, build_jobs=2,
-                 gate_build="nb"):
+                 gate_build="nb", quick=False):
         self.root = root
+        self.quick = quick and not coverage and gate is None
         self.build_jobs = build_jobs
         self.standin = standin
         self.coverage = coverage and gate is None
@@ -529,7 +539,8 @@ class Builder:
             if build.name not in self.built:
                 folder = self.root / ("tb_" + build.name + ("_standin" if self.standin else "")
                                       + ("_gate" if self.gate else "")
-                                      + ("" if self.coverage or self.gate else "_plain"))
+                                      + ("" if self.coverage or self.gate else "_plain")
+                                      + ("_quick" if self.quick else ""))
                 folder.mkdir(parents=True, exist_ok=True)
                 with open(folder / "build.lock", "w") as lock:
                     fcntl.flock(lock, fcntl.LOCK_EX)
@@ -557,7 +568,7 @@ class Builder:
                    "--top-module", "tb_top", "-GWIDEBAND=%d" % int(build.wideband),
                    "+incdir+dv/top",
                    "-MAKEFLAGS", COMPILER_FLAGS if self.coverage or self.gate
-                   else PLAIN_COMPILER_FLAGS,
+                   else QUICK_COMPILER_FLAGS if self.quick else PLAIN_COMPILER_FLAGS,
                    "--Mdir", str(folder / "obj"), "-o", "tb_top"]
         if self.gate:
             # Keep every C++ file of the netlist model its own compile. Verilator
@@ -667,7 +678,7 @@ class Case:
                    "+fe_half_ps=%d" % self.fe_half_ps, "+verilator+rand+reset+2",
                    "+verilator+seed+%d" % self.ctx.seed,
                    "+verilator+coverage+file+%s" % coverage_file(self.folder, "top_%s_%s" % (
-                       self.build.name, self.name))]
+                       self.build.name, self.name))] + extra_plusargs()
         started = time.time()
         returncode = None
         try:
@@ -2440,7 +2451,8 @@ class Context:
         self.gate = getattr(args, "gate", None)
         self.builder = Builder(getattr(args, "model_dir", None) or model_root(), args.standin,
                                not args.no_coverage, self.gate, getattr(args, "build_jobs", 2),
-                               getattr(args, "gate_build", "nb"))
+                               getattr(args, "gate_build", "nb"),
+                               getattr(args, "quick_build", False))
         self.seed = args.seed
         self.keep = args.keep
         self.count = args.count
@@ -2487,6 +2499,8 @@ def main():
     parser.add_argument("--keep", action="store_true", help="keep transform dumps")
     parser.add_argument("--no-coverage", action="store_true",
                         help="use a model without coverage, which simulates twice as fast")
+    parser.add_argument("--quick-build", action="store_true",
+                        help="with --no-coverage, compile the model at -O1")
     parser.add_argument("--standin", type=Path, action="append", default=[],
                         help="replace the RTL by behavioral files, to debug the testbench")
     parser.add_argument("--gate", type=Path, default=None,
@@ -2507,7 +2521,7 @@ def main():
 
     if args.build_only:
         builder = Builder(args.model_dir or model_root(), args.standin, not args.no_coverage,
-                          build_jobs=args.build_jobs)
+                          build_jobs=args.build_jobs, quick=args.quick_build)
         try:
             for name in args.build_only:
                 print("model %s" % builder.executable(model.build_of(name == "wb")))

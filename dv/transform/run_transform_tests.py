@@ -168,6 +168,7 @@ def simulate(binary, folder, tag, n, jobs):
     command = [str(binary), "+vectors=" + str(vectors), "+results=" + str(results),
                "+verilator+rand+reset+2", "+verilator+seed+%d" % SIM_SEED,
                "+verilator+coverage+file+%s" % coverage_file(results, folder.name + "_" + tag)]
+    command += os.environ.get("AQ_SIM_PLUSARGS", "").split()
     with open(log_path, "w") as log:
         try:
             code = subprocess.call(command, stdout=log, stderr=subprocess.STDOUT,
