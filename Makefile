@@ -73,7 +73,7 @@ OUTSIDE_CI    := $(LONG_ENTRIES) $(SWEEP_ENTRIES) top_build_nb_plain
 
 test:
 	$(PYTHON) dv/run_tests.py -j $(JOBS) --exclude 'lint_*' --exclude 'elab_*' \
-	  $(addprefix --exclude ,$(OUTSIDE_CI))
+	  --exclude 'mutants*' $(addprefix --exclude ,$(OUTSIDE_CI))
 
 ci:
 	$(PYTHON) dv/run_tests.py -j $(JOBS) $(addprefix --exclude ,$(OUTSIDE_CI))
@@ -321,9 +321,10 @@ ram-asap7:
 	scripts/vbuild.sh tb_aq_ram_asap7 dv/common/tb_aq_ram_asap7.f $(BUILD)/sim/ram_asap7
 	scripts/vseeds.sh $(BUILD)/sim/ram_asap7/Vtb_aq_ram_asap7 "1 2"
 
-# Mutants of the units whose tests pass, drawn once into dv/mutants/mutants.tsv
+# The mutant entries of make ci: the rows of dv/mutants/mutants.tsv in four
+# parts, and their verdict
 mutants:
-	$(PYTHON) scripts/mutants.py run
+	$(PYTHON) dv/run_tests.py -j $(JOBS) --only 'mutants*'
 
 # =============================================================================
 # Coverage and formal

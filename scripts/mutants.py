@@ -4,6 +4,8 @@
 # =============================================================================
 
 import argparse
+import fcntl
+import hashlib
 import os
 import re
 import shutil
@@ -39,6 +41,26 @@ TIMEOUT_LINE = r"exceeded the wall-clock limit|simulation exit timeout|wall-cloc
 PROOF_PASS = r"DONE \(PASS"
 PROOF_FAIL = r"DONE \(FAIL"
 
+# Schema copy: the runners below pass AQ_SIM_PLUSARGS to every simulation, so
+# one build holds the faults of all their rows and +aq_mutant=ID selects one
+SCHEMA_RUNNERS = ("dv/top/run_top_tests.py", "dv/mutants/top_mutant_tests.py",
+                  "dv/transform/run_transform_tests.py", "dv/detect/run_detect_tests.py")
+TOP_RUNNERS = SCHEMA_RUNNERS[:2]
+SELECTOR = "aq_mutant_pkg::active"
+SELECTOR_PACKAGE = """
+// Mutant selector of the schema copy, 0 when no +aq_mutant is given
+package aq_mutant_pkg;
+  function automatic int unsigned read_active();
+    int unsigned value;
+    if (!$value$plusargs("aq_mutant=%d", value)) value = 0;
+    return value;
+  endfunction
+
+  int unsigned active = read_active();
+endpackage
+"""
+SCHEMA_PACKAGE_FILE = "rtl/pkg/aq_pkg.sv"
+
 
 # -----------------------------------------------------------------------------
 # Tables
@@ -61,6 +83,17 @@ def test_command(row):
                      % (row["id"], row["test"]))
 
 
+def uses_schema(command):
+    return any(runner in command for runner in SCHEMA_RUNNERS)
+
+
+# Top-level tests of the schema run on a model without coverage, compiled at -O1
+def schema_command(command):
+    if any(runner in command for runner in TOP_RUNNERS):
+        return command + " --no-coverage --quick-build"
+    return command
+
+
 # Whole tests go to one part, so a baseline runs once
 def split(rows, total):
     by_test = {}
@@ -74,6 +107,54 @@ def split(rows, total):
 
 
 # -----------------------------------------------------------------------------
+# Faults
+# -----------------------------------------------------------------------------
+def wrap(expression):
+    expression = expression.strip()
+    return expression if expression in ("'0", "'1") else "(%s)" % expression
+
+
+# Text up to the end of a leading "if (...)", and the statement after it
+def split_condition(text):
+    if not text.startswith("if ("):
+        return "", text
+    depth = 0
+    for index, char in enumerate(text):
+        depth += {"(": 1, ")": -1}.get(char, 0)
+        if char == ")" and depth == 0:
+            return text[:index + 1] + " ", text[index + 1:].strip()
+    return None, text
+
+
+# The row's line in the schema: the fault when the selector names the row,
+# else the old text. A procedural statement becomes an if and else of the
+# two statements, so neither changes its width or form. None when the line
+# has a form this does not handle.
+def schema_line(row):
+    old, new = row["old"].strip(), row["new"].strip()
+    select = "%s == %d" % (SELECTOR, int(row["id"]))
+    header = re.compile(r"^if \((.*)\) begin$")
+    old_if, new_if = header.match(old), header.match(new)
+    if old_if and new_if:
+        return "if ((%s) ? (%s) : (%s)) begin" % (select, new_if.group(1), old_if.group(1))
+    if not (old.endswith(";") and new.endswith(";")):
+        return None
+    assign = re.compile(r"^(assign\s+[^=]+=)(.*);$")
+    old_assign, new_assign = assign.match(old), assign.match(new)
+    if old_assign and new_assign:
+        if old_assign.group(1) != new_assign.group(1):
+            return None
+        return "%s (%s) ? %s : %s;" % (old_assign.group(1), select,
+                                       wrap(new_assign.group(2)), wrap(old_assign.group(2)))
+    old_prefix, old_statement = split_condition(old)
+    new_prefix, new_statement = split_condition(new)
+    if old_prefix is None or old_prefix != new_prefix or "begin" in old + new:
+        return None
+    return "%sbegin if (%s) %s else %s end" % (old_prefix, select, new_statement,
+                                              old_statement)
+
+
+# -----------------------------------------------------------------------------
 # Copies
 # -----------------------------------------------------------------------------
 def copy_tree(tree):
@@ -83,38 +164,80 @@ def copy_tree(tree):
     for name in COPIED:
         if (REPO / name).is_dir():
             shutil.copytree(REPO / name, tree / name,
-                            ignore=shutil.ignore_patterns("__pycache__", "*.pyc"))
+                            ignore=shutil.ignore_patterns("__pycache__", "*.pyc", "build"))
         else:
             shutil.copy2(REPO / name, tree / name)
 
 
-# The fault goes on the recorded line when it still holds the old text, else
+# The text goes on the recorded line when it still holds the old text, else
 # on the only line that does
-def apply(row, tree):
+def apply(row, tree, text=None):
     path = tree / row["file"]
     if not path.exists():
         return False
     lines = path.read_text().splitlines(True)
-    matches = [index for index, text in enumerate(lines)
-               if text.split("//")[0].strip() == row["old"]]
+    matches = [index for index, line in enumerate(lines)
+               if line.split("//")[0].strip() == row["old"]]
     index = int(row["line"]) - 1
     if index not in matches:
         if len(matches) != 1:
             return False
         index = matches[0]
     indent = lines[index][:len(lines[index]) - len(lines[index].lstrip())]
-    lines[index] = indent + row["new"] + "\n"
+    lines[index] = indent + (text or row["new"]) + "\n"
     path.write_text("".join(lines))
     return True
 
 
-def execute(command, tree, cache, log, timeout):
-    environment = dict(os.environ, AQ_BUILD=str(tree / "build"), TMPDIR="/tmp",
+def table_digest(rows):
+    digest = hashlib.sha256(TABLE.read_bytes())
+    for name in COPIED:
+        for path in sorted((REPO / name).rglob("*") if (REPO / name).is_dir()
+                           else [REPO / name]):
+            if path.is_file() and "__pycache__" not in path.parts:
+                digest.update(str(path.relative_to(REPO)).encode())
+                digest.update(path.read_bytes())
+    return digest.hexdigest()
+
+
+# One copy for every schema row, made once per table and sources; its stamp
+# lists the rows it holds
+def schema_tree(rows, work):
+    tree = work / "schema"
+    stamp = work / "schema.stamp"
+    work.mkdir(parents=True, exist_ok=True)
+    digest = table_digest(rows)
+    with open(work / "schema.lock", "w") as lock:
+        fcntl.flock(lock, fcntl.LOCK_EX)
+        if stamp.exists() and tree.exists():
+            lines = stamp.read_text().splitlines()
+            if lines and lines[0] == digest:
+                return tree, set(lines[1].split()) if len(lines) > 1 else set()
+        stamp.unlink(missing_ok=True)
+        copy_tree(tree)
+        with open(tree / SCHEMA_PACKAGE_FILE, "a") as package:
+            package.write(SELECTOR_PACKAGE)
+        held = set()
+        for row in rows:
+            if not uses_schema(test_command(row)):
+                continue
+            text = schema_line(row)
+            if text and apply(row, tree, text):
+                held.add(row["id"])
+        stamp.write_text("%s\n%s\n" % (digest, " ".join(sorted(held, key=int))))
+        return tree, held
+
+
+def execute(command, tree, build, cache, log, timeout, plusargs=None):
+    environment = dict(os.environ, AQ_BUILD=str(build), TMPDIR="/tmp",
                        CCACHE_DIR=str(cache), CCACHE_BASEDIR=str(tree.parent),
                        CCACHE_NOHASHDIR="1",
                        CCACHE_SLOPPINESS="pch_defines,time_macros,include_file_mtime,"
                                          "include_file_ctime")
     environment.pop("AQ_COVERAGE_DIR", None)
+    environment.pop("AQ_SIM_PLUSARGS", None)
+    if plusargs:
+        environment["AQ_SIM_PLUSARGS"] = plusargs
     if shutil.which("ccache"):
         environment["OBJCACHE"] = "ccache"
     started = time.monotonic()
@@ -132,7 +255,8 @@ def execute(command, tree, cache, log, timeout):
             "\nwall-clock time-out after %.0f s\n" % timeout
         code = None
     log.parent.mkdir(parents=True, exist_ok=True)
-    log.write_text("$ %s\n%s" % (command, output))
+    log.write_text("$ %s%s\n%s" % ("AQ_SIM_PLUSARGS=%s " % plusargs if plusargs else "",
+                                    command, output))
 
     # A proof kills a mutant only with a counterexample, never with an undecided result
     if code is None or re.search(TIMEOUT_LINE, output):
@@ -160,38 +284,64 @@ def first_failure(output):
 # -----------------------------------------------------------------------------
 # Runs
 # -----------------------------------------------------------------------------
-def run(rows, work, jobs, name):
+def run(rows, table, work, jobs, name):
     folder = work / name
     cache = work / "ccache"
     folder.mkdir(parents=True, exist_ok=True)
+    schema, held = schema_tree(table, work)
     commands = {}
     for row in rows:
         commands.setdefault(row["test"], test_command(row))
-    print("%s: %d mutants of %d tests, %d at a time" % (name, len(rows), len(commands), jobs),
-          flush=True)
+    on_schema = {test for test in commands if uses_schema(commands[test])}
+    copied = [row for row in rows if row["test"] not in on_schema or row["id"] not in held]
+    print("%s: %d mutants of %d tests, %d at a time, %d in the schema copy" % (
+        name, len(rows), len(commands), jobs, len(rows) - len(copied)), flush=True)
 
-    # Each run gets its own copy and build folder
-    def trial(test, name, limit, row=None):
-        tree = folder / name
+    # A schema run shares the schema copy and its build folder; tests of one
+    # name run one at a time, because whole tests go to one part
+    def trial(test, label, limit, row=None):
+        log = folder / "logs" / ("%s-%s.log" % (row["id"] if row else "baseline", test))
+        if test in on_schema and (row is None or row["id"] in held):
+            return execute(schema_command(commands[test]), schema, schema / "build", cache,
+                           log, limit, "+aq_mutant=%s" % (row["id"] if row else "0"))
+
+        # Any other run gets its own copy and build folder
+        tree = folder / label
         copy_tree(tree)
         if row and not apply(row, tree):
             shutil.rmtree(tree)
             return "line-gone", "", 0.0
-        log = folder / "logs" / ("%s-%s.log" % (row["id"] if row else "baseline", test))
-        outcome = execute(commands[test], tree, cache, log, limit)
+        outcome = execute(commands[test], tree, tree / "build", cache, log, limit)
         shutil.rmtree(tree)
         return outcome
 
+    # A test on the schema whose rows are not all held also needs a baseline on a copy
     def baseline(test):
         status, _, seconds = trial(test, "baseline_" + test, BASELINE_LIMIT_S)
-        print("baseline %-16s %-8s %5.0f s" % (test, status, seconds), flush=True)
-        return status, seconds
+        print("baseline %-16s %-8s %5.0f s%s" % (test, status, seconds,
+                                                 "  schema" if test in on_schema else ""),
+              flush=True)
+        if test not in on_schema:
+            return (status, seconds), (status, seconds)
+        if not any(row["test"] == test for row in copied):
+            return (status, seconds), ("not-run", 0.0)
+        tree = folder / ("baseline_copy_" + test)
+        copy_tree(tree)
+        log = folder / "logs" / ("baseline-copy-%s.log" % test)
+        copy_status, _, copy_seconds = execute(commands[test], tree, tree / "build", cache,
+                                               log, BASELINE_LIMIT_S)
+        shutil.rmtree(tree)
+        print("baseline %-16s %-8s %5.0f s  copy" % (test, copy_status, copy_seconds),
+              flush=True)
+        return (status, seconds), (copy_status, copy_seconds)
 
     def mutant(row):
-        status, seconds = baselines[row["test"]]
+        test = row["test"]
+        schema_run = test in on_schema and row["id"] in held
+        status, seconds = baselines[test][0 if schema_run else 1]
         if status != "pass":
             return row, "baseline-" + status, 0.0, ""
-        status, output, elapsed = trial(row["test"], "m" + row["id"],
+        status, output, elapsed = trial(test, "m" + row["id"],
                                         max(MUTANT_LIMIT_S, MUTANT_LIMIT_FACTOR * seconds), row)
         result = {"fail": "killed", "pass": "survived"}.get(status, status)
         return row, result, elapsed, first_failure(output) if result != "survived" else ""
@@ -200,9 +350,10 @@ def run(rows, work, jobs, name):
         baselines = dict(zip(commands, pool.map(baseline, commands)))
         lines = []
         for row, result, elapsed, reason in pool.map(mutant, rows):
-            print("%-4s %-9s %-8s %-22s %-9s %5.0f s  %s:%s  %s" % (
+            where = "schema" if row["test"] in on_schema and row["id"] in held else "copy"
+            print("%-4s %-9s %-8s %-22s %-9s %5.0f s  %-6s %s:%s  %s" % (
                 row["id"], row["unit"], row["class"], row["operator"], result, elapsed,
-                row["file"], row["line"], reason), flush=True)
+                where, row["file"], row["line"], reason), flush=True)
             lines.append("%s\t%s\t%s\t%s\t%.0f\t%s\n" % (row["id"], row["unit"], row["test"],
                                                          result, elapsed, reason))
     (work / ("results_%s.tsv" % name)).write_text("\t".join(RESULTS) + "\n" + "".join(lines))
@@ -251,8 +402,9 @@ def report(rows, work, names):
 
 def main():
     parser = argparse.ArgumentParser(description="One-line RTL mutants")
-    parser.add_argument("command", choices=["run", "report"])
+    parser.add_argument("command", choices=["run", "report", "schema"])
     parser.add_argument("--part", help="run part K/N of the rows, whole tests per part")
+    parser.add_argument("--rows", help="run only these row ids, comma-separated")
     parser.add_argument("--parts", type=int,
                         help="report over the results of N parts (default: of the whole run)")
     parser.add_argument("--jobs", type=int, default=max(1, min(4, run_tests.core_count() // 2)),
@@ -264,16 +416,24 @@ def main():
         print("FAIL: no mutant rows")
         return 1
 
+    if args.command == "schema":
+        tree, held = schema_tree(rows, work)
+        print("schema copy %s holds rows %s" % (tree, " ".join(sorted(held, key=int))))
+        return 0
     if args.command == "report":
         names = ["part%d" % index for index in range(1, (args.parts or 0) + 1)] or ["all"]
         return report(rows, work, names)
+    if args.rows:
+        mine = [row for row in rows if row["id"] in args.rows.split(",")]
+        run(mine, rows, work, args.jobs, "rows")
+        return report(mine, work, ["rows"])
     if args.part:
         index, total = (int(value) for value in args.part.split("/"))
         mine = split(rows, total)[index - 1]
-        run(mine, work, 1, "part%d" % index)
+        run(mine, rows, work, args.jobs, "part%d" % index)
         return report(mine, work, ["part%d" % index]) if mine else 0
     started = time.monotonic()
-    run(rows, work, args.jobs, "all")
+    run(rows, rows, work, args.jobs, "all")
     print("FIGURE: mutants wall time %.0f s with %d jobs" % (time.monotonic() - started,
                                                              args.jobs))
     return report(rows, work, ["all"])
