@@ -124,35 +124,74 @@ store and replica rows run top-level tests.
 2. Runs
 =======
 
-``make mutants`` runs ``python3 scripts/mutants.py run`` on every row. Each
-distinct test is first run on an unchanged copy of ``rtl``, ``dv``,
-``scripts`` and the ``Makefile`` (the baseline). The mutants of a test run
-only when its baseline passes, and each runs on its own copy with its own
-build folder.
+``make ci`` runs the whole table in five entries of ``dv/testlist.txt``.
+``mutants.1`` to ``mutants.4`` each run one part of the rows
+(``python3 scripts/mutants.py run --part K/4``), a part taking whole tests
+so that each baseline runs once, and ``mutants`` gives the verdict over the
+four parts (``scripts/mutants.py report --parts 4``) and prints the counts.
+``make mutants`` runs the same five entries alone, and
+``scripts/mutants.py run`` runs every row in one process (``--rows`` picks
+rows by id).
 
-Up to ``--jobs`` mutants run at the same time. The default is half the cores,
-at most 4. Every build goes through one ccache folder,
-``$AQ_BUILD/mutants/ccache``, so a mutant recompiles only the C++ files that
-its change touches.
+2.1 Schema copy
+---------------
 
-The mutant runs are not part of ``make ci``. The 30 rows and their 16
-baselines rebuild and rerun whole tests, which costs more processor time
-than the rest of the suite, so CI would not fit its time on two cores.
-``scripts/mutants.py run --part K/N`` runs one part of the rows, each part
-taking whole tests so that each baseline runs once, and
-``scripts/mutants.py report --parts N`` gives the verdict over the results of
-all parts.
+Every row whose test runs through the top-level, transform or detect runner
+is planted in one copy of ``rtl``, ``dv``, ``scripts`` and the ``Makefile``,
+the schema copy under ``$AQ_BUILD/mutants/schema``. There each row's line
+holds both its fault and its old text, and a selector picks one. The
+selector is the variable ``aq_mutant_pkg::active``, read from the plusarg
+``+aq_mutant=ID`` at time zero, and zero without it. The package that holds
+it is added to the copy's ``aq_pkg.sv``. The runners pass the environment
+variable ``AQ_SIM_PLUSARGS`` to every simulation, which is how a run selects
+its row. Table 4 gives the forms of a line in the schema copy.
 
-Most tests are those of the unit runners. Table 4 lists the other tests that
+.. table:: Table 4. Lines of the schema copy
+
+   =================================  =======================================================
+   Old line                           Line in the schema copy
+   =================================  =======================================================
+   Statement ``S;``                   ``begin if (active == ID) F; else S; end``
+   ``if (C) S;``                      ``if (C) begin if (active == ID) F; else S; end``
+   ``if (C) begin``                   ``if ((active == ID) ? (F) : (C)) begin``
+   ``assign X = E;``                  ``assign X = (active == ID) ? F : (E);``
+   =================================  =======================================================
+
+Here ``F`` is the row's faulty statement, condition or expression, and
+``active`` is ``aq_mutant_pkg::active``.
+
+The faulty statement keeps the width and form it has in the mutant, so a
+selected row behaves as its one-line copy would. A row whose line has
+another form, or whose text is not found, runs on its own copy (below). The
+files under ``rtl`` never hold a selector. The copy is made once for a given
+table and source tree, and its stamp lists the rows it holds.
+
+Each model is built once for the schema copy, and every run of a row is then
+one simulation. Top-level tests run there on models without coverage
+(``--no-coverage``), which simulate twice as fast with the same checks and
+assertions, compiled at -O1 (``--quick-build``) because each serves only a
+few short runs. A test first runs on the schema copy with the selector at zero
+(the baseline). Its rows run only when that baseline passes, one after the
+other, with the build folder of the schema copy.
+
+2.2 Own copies
+--------------
+
+The rows of the two proofs and of the wrapper testbenches (Table 5) are
+planted each in its own copy, with its own build folder, and run the command
+of the test's entry. The baseline of such a test runs on an unchanged copy.
+Every build of an own copy goes through one ccache folder,
+``$AQ_BUILD/mutants/ccache``.
+
+Most tests are those of the unit runners. Table 5 lists the other tests that
 rows name, for the shared wrappers and for rows that no runner test could
 kill.
 
-.. table:: Table 4. Tests outside the unit runners
+.. table:: Table 5. Tests outside the unit runners
 
    ==================  =======================================  ============================================
    Test                Source                                   Check
    ==================  =======================================  ============================================
-   ``fifo``            ``dv/common/tb_aq_fifo.sv``              FIFO testbench, seeds 1 to 3
    ``async_fifo``      ``dv/common/tb_aq_async_fifo.sv``        Asynchronous FIFO testbench, seeds 1 to 3
    ``sync``            ``dv/mutants/tb_aq_sync.sv``             Three ``aq_sync`` builds with non-zero reset
                                                                 values against a delay-line model under
@@ -171,9 +210,9 @@ kill.
    ==================  =======================================  ============================================
 
 A mutant has a wall-clock limit of four times its baseline time, and at least
-300 s. Table 5 lists the results a row can get.
+300 s. Table 6 lists the results a row can get.
 
-.. table:: Table 5. Results
+.. table:: Table 6. Results
 
    ==================  ==============================================================
    Result              Meaning
@@ -182,68 +221,75 @@ A mutant has a wall-clock limit of four times its baseline time, and at least
                        included, or the proof found a counterexample
    survived            The test passed on the mutant
    timeout             The wall-clock limit of the run or of the test runner ran out
-   no-build            The mutant did not compile
+   no-build            The copy that holds the mutant did not compile
    undecided           The proof neither failed nor passed
    line-gone           The old text is not found in the copy
    baseline-fail       The test fails without the mutant, so the row is not run
-                       (likewise ``baseline-timeout`` and ``baseline-no-build``)
+                       (likewise ``baseline-timeout``, ``baseline-no-build`` and
+                       ``baseline-undecided``)
    ==================  ==============================================================
 
 Only ``killed`` counts as a kill, and a crash of the script fails the run.
-``make mutants`` exits with 0 only when every row is killed or listed in
+The verdict passes only when every row is killed or listed in
 ``waivers.tsv``, and the waiver file holds at most two rows, each with a
-reason. The run writes ``results_all.tsv`` (or
-``results_partK.tsv`` for a part) and a log per baseline and per mutant under
-``$AQ_BUILD/mutants``, and prints the figures ``mutants killed`` per unit and
-in total.
+reason. A part writes ``results_partK.tsv`` (a whole run ``results_all.tsv``)
+and a log per baseline and per mutant under ``$AQ_BUILD/mutants``, and the
+verdict prints the figures ``mutants killed`` per unit and in total.
 
 3. Results
 ==========
 
-Table 6 lists the rows and their results in the last complete run,
-``python3 scripts/mutants.py run --jobs 2`` on a clean copy of the present
-RTL, which registers the snapshot read data and holds the transform's
-exponent sum. All 30 rows were killed, and none is waived.
+Table 7 lists the rows and their results in the last complete run of the
+mutant entries, ``make mutants JOBS=2`` on the present RTL, with the
+top-level models of the schema copy compiled at -O2 (before
+``--quick-build``). All 30 rows were killed, and none is waived. Every kill
+gave the same first failure (the same assertion at the same simulation time,
+or the same failing check) as the run before it, which planted every row in
+its own copy and took 2,107 s of wall time with two jobs.
 
-.. table:: Table 6. Mutants and results
+.. table:: Table 7. Mutants and results
 
-   ==  =========  ========  ======================  ===================================  ==============  ================
-   id  Unit       Class     Operator                Line                                 Test            Result
-   ==  =========  ========  ======================  ===================================  ==============  ================
-   1   Transform  control   flip_constant           aq_xf_locate.sv:84                   reset           killed
-   2   Transform  control   increment_to_decrement  aq_xf_walk.sv:133                    reduced         killed
-   3   Transform  control   stuck_at_zero           aq_xf_bank_xbar.sv:125               reduced         killed
-   4   Transform  control   invert_condition        aq_xf_compute.sv:215                 reset           killed
-   5   Transform  datapath  stuck_at_zero           aq_xf_p16.sv:327                     reduced         killed
-   6   Transform  datapath  add_to_subtract         aq_xf_p16.sv:187                     reduced         killed
-   7   Transform  datapath  stuck_at_zero           aq_xf_r5.sv:168                      corners         killed
-   8   Transform  datapath  widen_compare           aq_xf_r5.sv:132                      corners         killed
-   9   Sequencer  control   stuck_at_zero           aq_seq_loop.sv:248                   back_to_back    killed
-   10  Sequencer  control   stuck_at_zero           aq_seq_slots.sv:224                  disparate       killed
-   12  Sequencer  datapath  stuck_at_zero           aq_seq_job.sv:497                    seq_saturated   killed
-   13  Host       control   invert_condition        aq_host_regs.sv:162                  reset_engine    killed
-   14  Host       control   stuck_at_zero           aq_host_regs.sv:229                  registers       killed
-   15  Host       control   flip_constant           aq_host_fetch.sv:274                 fetch_chip      killed
-   16  Host       datapath  stuck_at_zero           aq_host.sv:141                       zero_power      killed
-   17  Capture    control   flip_constant           aq_capture_writer.sv:380             reset_frontend  killed
-   18  Capture    control   invert_condition        aq_capture_writer.sv:379             reset_frontend  killed
-   19  Capture    datapath  stuck_at_zero           aq_capture_packer.sv:57              basic           killed
-   20  Capture    datapath  stuck_at_zero           aq_capture.sv:225                    basic           killed
-   21  Common     control   stuck_at_zero           aq_async_fifo.sv:141                 async_fifo      killed
-   22  Common     datapath  stuck_at_zero           aq_sync.sv:56                        sync            killed
-   23  Sequencer  control   stuck_at_zero           aq_seq_job.sv:297                    abort_waiting   killed
-   24  Detect     control   flip_constant           aq_detect_lane.sv:88                 nb_200          killed
-   25  Detect     datapath  add_to_subtract         aq_detect_lane.sv:292                nb_200          killed
-   26  Detect     datapath  stuck_at_zero           aq_detect_merge.sv:236               nb_200          killed
-   27  Detect     datapath  stuck_at_zero           aq_detect_lane.sv:300                nb_200          killed
-   28  Replica    datapath  flip_constant           aq_replica_carrier.sv:69             basic           killed
-   29  Replica    datapath  stuck_at_zero           aq_replica.sv:84                     basic           killed
-   30  Store      control   invert_condition        aq_spectrum_store.sv:623             back_to_back    killed
-   31  Store      datapath  stuck_at_zero           aq_store_mult.sv:41                  basic           killed
-   ==  =========  ========  ======================  ===================================  ==============  ================
+   ==  =========  ========  ======================  ===================================  ==============  ======  ================
+   id  Unit       Class     Operator                Line                                 Test            Copy    Result
+   ==  =========  ========  ======================  ===================================  ==============  ======  ================
+   1   Transform  control   flip_constant           aq_xf_locate.sv:84                   reset           schema  killed
+   2   Transform  control   increment_to_decrement  aq_xf_walk.sv:133                    reduced         schema  killed
+   3   Transform  control   stuck_at_zero           aq_xf_bank_xbar.sv:125               reduced         schema  killed
+   4   Transform  control   invert_condition        aq_xf_compute.sv:215                 reset           schema  killed
+   5   Transform  datapath  stuck_at_zero           aq_xf_p16.sv:327                     reduced         schema  killed
+   6   Transform  datapath  add_to_subtract         aq_xf_p16.sv:187                     reduced         schema  killed
+   7   Transform  datapath  stuck_at_zero           aq_xf_r5.sv:168                      corners         schema  killed
+   8   Transform  datapath  widen_compare           aq_xf_r5.sv:132                      corners         schema  killed
+   9   Sequencer  control   stuck_at_zero           aq_seq_loop.sv:248                   back_to_back    schema  killed
+   10  Sequencer  control   stuck_at_zero           aq_seq_slots.sv:224                  disparate       schema  killed
+   12  Sequencer  datapath  stuck_at_zero           aq_seq_job.sv:497                    seq_saturated   own     killed
+   13  Host       control   invert_condition        aq_host_regs.sv:162                  reset_engine    schema  killed
+   14  Host       control   stuck_at_zero           aq_host_regs.sv:229                  registers       schema  killed
+   15  Host       control   flip_constant           aq_host_fetch.sv:274                 fetch_chip      own     killed
+   16  Host       datapath  stuck_at_zero           aq_host.sv:141                       zero_power      schema  killed
+   17  Capture    control   flip_constant           aq_capture_writer.sv:380             reset_frontend  schema  killed
+   18  Capture    control   invert_condition        aq_capture_writer.sv:379             reset_frontend  schema  killed
+   19  Capture    datapath  stuck_at_zero           aq_capture_packer.sv:57              basic           schema  killed
+   20  Capture    datapath  stuck_at_zero           aq_capture.sv:225                    basic           schema  killed
+   21  Common     control   stuck_at_zero           aq_async_fifo.sv:141                 async_fifo      own     killed
+   22  Common     datapath  stuck_at_zero           aq_sync.sv:56                        sync            own     killed
+   23  Sequencer  control   stuck_at_zero           aq_seq_job.sv:297                    abort_waiting   schema  killed
+   24  Detect     control   flip_constant           aq_detect_lane.sv:88                 nb_200          schema  killed
+   25  Detect     datapath  add_to_subtract         aq_detect_lane.sv:292                nb_200          schema  killed
+   26  Detect     datapath  stuck_at_zero           aq_detect_merge.sv:236               nb_200          schema  killed
+   27  Detect     datapath  stuck_at_zero           aq_detect_lane.sv:300                nb_200          schema  killed
+   28  Replica    datapath  flip_constant           aq_replica_carrier.sv:69             basic           schema  killed
+   29  Replica    datapath  stuck_at_zero           aq_replica.sv:84                     basic           schema  killed
+   30  Store      control   invert_condition        aq_spectrum_store.sv:623             back_to_back    schema  killed
+   31  Store      datapath  stuck_at_zero           aq_store_mult.sv:41                  basic           schema  killed
+   ==  =========  ========  ======================  ===================================  ==============  ======  ================
 
-That run took 2,107 s of wall time with two jobs, on eight cores that a
-layout and other test runs shared.
+The run took 945 s of wall time with two jobs and 1,836 s of processor
+time, on eight cores that a layout shared. The four parts took 520, 376,
+777 and 164 s of processor time. Most of it went to the three model builds
+of the schema copy and to the tests ``reset_frontend`` (its baseline and
+row 18, which fails only at the end, 231 s and 170 s) and ``zero_power``
+(its baseline with the wideband build, 226 s).
 
 3.1 Survivors
 -------------
@@ -324,10 +370,10 @@ before any recorded run. No run log is committed, and the results of every
 run, the survivals of section 3.1 included, are recorded in this document
 only.
 
-Table 7 lists every change to a row after its draw. A line change keeps the
+Table 8 lists every change to a row after its draw. A line change keeps the
 statement's text, and the old text sits on the new line.
 
-.. table:: Table 7. Changes to rows after their draw
+.. table:: Table 8. Changes to rows after their draw
 
    ===  ==========  ============  =============  =========================================
    Row  Change      Before        After          Reason

@@ -26,7 +26,7 @@ target that measured it.
 | Search time, narrowband | 240,315 to 245,223 cycles per code per block for T = 1 to 17, and 265,114 for T = 64 | `make ci`, `make long` |
 | Detection, 200 scenarios at 40 dB-Hz | 99.50 % in both builds | `make nb-sweep-200`, `make wb-sweep-200` |
 | Coverage | 98.8 % of lines, 98.8 % of branches, 88 of 96 cover points hit, 7 excluded and 1 not hit | entries `coverage` and `cover_points` of `make ci` |
-| Mutants | 30 of 30 killed | `make mutants` |
+| Mutants | 30 of 30 killed | entries `mutants.1` to `mutants.4` and `mutants` of `make ci`, `make mutants` |
 | Synthesis at 600 MHz, before placement | +30.8 ps (narrowband) and +113.6 ps (wideband) worst setup slack | `make synth`, `make synth SYN_BUILD=wb` |
 | Layout at 600 MHz | with the present constraints the host, detect cell sum, detect merge and wideband two-point kernel pass; with earlier constraints 7 more partitions passed, the Winograd core failed hold by 1.4 ps and the capture failed setup by 41.6 ps and hold by 293.2 ps after global routing; the detect lane, whole replica, sixteen-point kernel and the hierarchical transform, store and detect have no routed result (see Layout and Known issues) | `make pnr` |
 | Gate level | reset from X passes on both netlists, `registers` and `basic` pass on the narrowband netlist, and `wb_registers` and `wb_basic` on the wideband netlist | `make gate-reset`, `make gate-top`, with `GATE_BUILD=wb` for the wideband netlist |
@@ -107,12 +107,14 @@ named below (unit and top-level testbenches, the proofs and coverage), and
 it ends with the line
 `N passed, N failed`. `.ci/run` checks and installs the tools and then calls
 `make ci`. `make lint`, `make elab`, `make test`, `make coverage` and
-`make formal` run the parts. Four targets run outside `make ci`, because
-`make ci` would otherwise take far longer than its time on two cores:
-`make long` (the narrowband T = 64 speed run `top_speed_long`, the wideband
-T = 15 run `top_wb_t15` and the wideband sweep of 40 trials `top_wb_sweep`),
-`make nb-sweep-200` and `make wb-sweep-200` (the narrowband and wideband
-detection sweeps) and `make mutants`.
+`make formal` run the parts, and `make mutants` runs the mutant entries
+(`mutants.1` to `mutants.4`, four parts of the mutant table, and `mutants`,
+their verdict, described in Mutation tests). Three targets run outside
+`make ci`, because `make ci` would otherwise take far longer than its time
+on two cores: `make long` (the narrowband T = 64 speed run
+`top_speed_long`, the wideband T = 15 run `top_wb_t15` and the wideband
+sweep of 40 trials `top_wb_sweep`), and `make nb-sweep-200` and
+`make wb-sweep-200` (the narrowband and wideband detection sweeps).
 
 `dv/run_tests.py` runs as many entries at once as there are usable cores
 (`nproc`, or `JOBS=N`), in list order, so the longest entries are listed
@@ -201,7 +203,7 @@ measured it.
 | Line and branch coverage of the RTL, whole design | 98.8 % and 98.8 % | 90 % | `coverage` |
 | Lowest unit coverage (host lines, store branches) | 96.9 % and 96.6 % | 90 % | `coverage` |
 | Cover points of the test plan hit in every build where they apply | 88 of 96, 7 excluded as unreachable, 1 not hit (known issues) | every point | `cover_points` |
-| Mutants killed, 30 rows over every unit, half in control logic | 30 of 30, none waived | every row killed or waived, at most two waived | `make mutants` |
+| Mutants killed, 30 rows over every unit, half in control logic | 30 of 30, none waived | every row killed or waived, at most two waived | `mutants` of `make ci` |
 
 The narrowband sweep misses one of 200 trials (PRN 30 of snapshot 3011, where
 the record names cell 25 and the model cell 7), and the wideband sweep one of
@@ -972,7 +974,3 @@ Each line is a failing test, a missed target or a feature not yet built.
   a detection sweep, and 79 minutes on two cores for an earlier suite with
   7.5 % less processor time (see Build and test). Its time on eight free cores
   and the two-core time of the present suite have not been measured.
-- The mutant runs are not part of `make ci`. The 30 rows and their 16
-  baselines rebuild and rerun whole tests, which would take `make ci` past its
-  time on two cores. `make mutants` runs them (30 of 30 killed in its last
-  run), and CI does not check them on each landing.
