@@ -162,7 +162,7 @@ Here ``F`` is the row's faulty statement, condition or expression, and
 
 The faulty statement keeps the width and form it has in the mutant, so a
 selected row behaves as its one-line copy would. A row whose line has
-another form, or whose text is not found, runs on its own copy (below). The
+another form gets the result ``no-schema``, which is not a kill. The
 files under ``rtl`` never hold a selector. The copy is made once for a given
 table and source tree, and its stamp lists the rows it holds.
 
@@ -224,6 +224,7 @@ A mutant has a wall-clock limit of four times its baseline time, and at least
    no-build            The copy that holds the mutant did not compile
    undecided           The proof neither failed nor passed
    line-gone           The old text is not found in the copy
+   no-schema           The row's line has a form that the schema copy does not take
    baseline-fail       The test fails without the mutant, so the row is not run
                        (likewise ``baseline-timeout``, ``baseline-no-build`` and
                        ``baseline-undecided``)

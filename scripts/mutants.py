@@ -293,15 +293,15 @@ def run(rows, table, work, jobs, name):
     for row in rows:
         commands.setdefault(row["test"], test_command(row))
     on_schema = {test for test in commands if uses_schema(commands[test])}
-    copied = [row for row in rows if row["test"] not in on_schema or row["id"] not in held]
     print("%s: %d mutants of %d tests, %d at a time, %d in the schema copy" % (
-        name, len(rows), len(commands), jobs, len(rows) - len(copied)), flush=True)
+        name, len(rows), len(commands), jobs,
+        sum(row["test"] in on_schema for row in rows)), flush=True)
 
     # A schema run shares the schema copy and its build folder; tests of one
     # name run one at a time, because whole tests go to one part
     def trial(test, label, limit, row=None):
         log = folder / "logs" / ("%s-%s.log" % (row["id"] if row else "baseline", test))
-        if test in on_schema and (row is None or row["id"] in held):
+        if test in on_schema:
             return execute(schema_command(commands[test]), schema, schema / "build", cache,
                            log, limit, "+aq_mutant=%s" % (row["id"] if row else "0"))
 
@@ -315,33 +315,20 @@ def run(rows, table, work, jobs, name):
         shutil.rmtree(tree)
         return outcome
 
-    # A test on the schema whose rows are not all held also needs a baseline on a copy
     def baseline(test):
         status, _, seconds = trial(test, "baseline_" + test, BASELINE_LIMIT_S)
-        print("baseline %-16s %-8s %5.0f s%s" % (test, status, seconds,
-                                                 "  schema" if test in on_schema else ""),
-              flush=True)
-        if test not in on_schema:
-            return (status, seconds), (status, seconds)
-        if not any(row["test"] == test for row in copied):
-            return (status, seconds), ("not-run", 0.0)
-        tree = folder / ("baseline_copy_" + test)
-        copy_tree(tree)
-        log = folder / "logs" / ("baseline-copy-%s.log" % test)
-        copy_status, _, copy_seconds = execute(commands[test], tree, tree / "build", cache,
-                                               log, BASELINE_LIMIT_S)
-        shutil.rmtree(tree)
-        print("baseline %-16s %-8s %5.0f s  copy" % (test, copy_status, copy_seconds),
-              flush=True)
-        return (status, seconds), (copy_status, copy_seconds)
+        print("baseline %-16s %-8s %5.0f s" % (test, status, seconds), flush=True)
+        return status, seconds
 
+    # A row of a schema test that the schema copy does not hold has a line of
+    # another form (no-schema) or a line that is gone
     def mutant(row):
-        test = row["test"]
-        schema_run = test in on_schema and row["id"] in held
-        status, seconds = baselines[test][0 if schema_run else 1]
+        status, seconds = baselines[row["test"]]
         if status != "pass":
             return row, "baseline-" + status, 0.0, ""
-        status, output, elapsed = trial(test, "m" + row["id"],
+        if row["test"] in on_schema and row["id"] not in held:
+            return row, "line-gone" if schema_line(row) else "no-schema", 0.0, ""
+        status, output, elapsed = trial(row["test"], "m" + row["id"],
                                         max(MUTANT_LIMIT_S, MUTANT_LIMIT_FACTOR * seconds), row)
         result = {"fail": "killed", "pass": "survived"}.get(status, status)
         return row, result, elapsed, first_failure(output) if result != "survived" else ""
@@ -350,10 +337,10 @@ def run(rows, table, work, jobs, name):
         baselines = dict(zip(commands, pool.map(baseline, commands)))
         lines = []
         for row, result, elapsed, reason in pool.map(mutant, rows):
-            where = "schema" if row["test"] in on_schema and row["id"] in held else "copy"
             print("%-4s %-9s %-8s %-22s %-9s %5.0f s  %-6s %s:%s  %s" % (
                 row["id"], row["unit"], row["class"], row["operator"], result, elapsed,
-                where, row["file"], row["line"], reason), flush=True)
+                "schema" if row["test"] in on_schema else "own", row["file"], row["line"],
+                reason), flush=True)
             lines.append("%s\t%s\t%s\t%s\t%.0f\t%s\n" % (row["id"], row["unit"], row["test"],
                                                          result, elapsed, reason))
     (work / ("results_%s.tsv" % name)).write_text("\t".join(RESULTS) + "\n" + "".join(lines))
