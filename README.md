@@ -787,6 +787,19 @@ later, which adds four or five cycles per code per block to the narrowband
 search in `top_speed`, and the records that test writes are the same, word
 for word, as before the change.
 
+The read paths of the other macro wrappers were timed at synthesis in the
+same way (`make synth` on `aq_detect_lane` and on `aq_spectrum_store_flat`
+with `WIDEBAND=0`). There the row multiplexer of `aq_ram_1r1w_asap7` (detect
+accumulators) and of `aq_ram_sp_asap7` (store banks) ends at a register
+inside the partition, and no macro output reaches a port. The worst macro
+read path is the row select of the store's slot banks, at +989.7 ps before
+placement, and the detect accumulators' read path has +1,201.9 ps. The
+transform banks, whose read data `aq_xf_bank_xbar` registers, and the
+wideband replica's chip buffer were read in the RTL only, not timed. No
+read register was added to these wrappers. The worst paths of the detect
+lane run from its input ports to its first multiplier stage (+125.8 ps),
+with no macro on them.
+
 A third run of the capture (`make pnr`, `PNR_CORES=4`) took the registered
 read path and the port clock latency of the constraints. Its clock tree put
 the median register at 969.0 ps (late) and 666.6 ps (early), and those became
