@@ -28,7 +28,7 @@ target that measured it.
 | Coverage | 98.8 % of lines, 98.8 % of branches, 88 of 96 cover points hit, 7 excluded and 1 not hit | entries `coverage` and `cover_points` of `make ci` |
 | Mutants | 30 of 30 killed | entries `mutants.1` to `mutants.4` and `mutants` of `make ci`, `make mutants` |
 | Synthesis at 600 MHz, before placement | +30.8 ps (narrowband) and +113.6 ps (wideband) worst setup slack | `make synth`, `make synth SYN_BUILD=wb` |
-| Layout at 600 MHz | with the present constraints the host, detect cell sum, detect merge and wideband two-point kernel pass; with earlier constraints 7 more partitions passed, the Winograd core failed hold by 1.4 ps and the capture failed setup by 41.6 ps and hold by 293.2 ps after global routing; the detect lane, whole replica, sixteen-point kernel and the hierarchical transform, store and detect have no routed result (see Layout and Known issues) | `make pnr` |
+| Layout at 600 MHz | with the present constraints the host, detect cell sum, detect merge, wideband two-point kernel and radix-5 Winograd core pass; with earlier constraints 7 more partitions passed, and the capture failed setup by 41.6 ps and hold by 293.2 ps after global routing; the detect lane, whole replica, sixteen-point kernel and the hierarchical transform, store and detect have no routed result (see Layout and Known issues) | `make pnr` |
 | Gate level | reset from X passes on both netlists, `registers` and `basic` pass on the narrowband netlist, and `wb_registers` and `wb_basic` on the wideband netlist | `make gate-reset`, `make gate-top`, with `GATE_BUILD=wb` for the wideband netlist |
 
 ## Block diagram
@@ -482,7 +482,7 @@ Each partition, its reason and the state of its layout are listed below.
 | Replica carrier lane | `aq_replica_carrier` | one of five carrier NCO and wipe-off lanes | pass |
 | Transform twiddle multiplier | `aq_xf_cmul` | one of the four identical multipliers of the radix-5 kernel | pass |
 | Transform eight-point kernel | `aq_xf_p8` | the narrowband power-of-two kernel | pass |
-| Transform Winograd core | `aq_xf_wino5` | the rest of the radix-5 kernel's arithmetic | fails hold at BC by 1.4 ps, one run (see below) |
+| Transform Winograd core | `aq_xf_wino5` | the rest of the radix-5 kernel's arithmetic | passes, second run, with the present constraints (the first failed hold at BC by 1.4 ps) |
 | Transform two-point kernel | `aq_xf_p2` | the two twiddled radix-2 butterflies of the wideband 32-point pass | pass, present constraints |
 | Transform sixteen-point kernel | `aq_xf_p16` | the split-radix 16-point kernel of the wideband build | not run |
 | Store product lane | `aq_store_cmul`, `LEFT_MAX=16 AMOUNT_W=5` | one of five conjugate multipliers, with the parameters of the store | pass |
@@ -647,24 +647,24 @@ with the present constraints, whose port budgets count from the median
 register pin (Port budgets of partitions) and whose hold repair aims 60 ps
 past zero. All are of the present RTL.
 
-| Figure | Host | Detect cell sum | Detect merge | Wideband two-point kernel |
-| --- | --- | --- | --- | --- |
-| Top and parameters | `aq_host_flat`, `WIDEBAND=0` | `aq_detect_cell_sum` | `aq_detect_merge` | `aq_xf_p2` |
-| Result | pass | pass | pass | pass |
-| Port reference pin, arrival late and early | 191.9 ps, 111.8 ps | 133.9 ps, 67.0 ps | 244.0 ps, 147.1 ps | 253.4 ps, 158.4 ps |
-| Hold buffers after clock tree synthesis | 1,992 | 511 | 2,960 | 4,677 |
-| Standard cells | 10,776 | 1,990 | 24,097 | 29,828 |
-| Macros | 0 | 0 | 0 | 0 |
-| Area, cells and macros | 1,386 um2 | 298 um2 | 3,292 um2 | 4,151 um2 |
-| Die area | 3,424 um2 | 811 um2 | 7,794 um2 | 10,134 um2 |
-| Setup at WC, worst and TNS | +62.1 ps, 0.0 ps | +595.3 ps, 0.0 ps | +332.4 ps, 0.0 ps | +525.1 ps, 0.0 ps |
-| Setup at BC, worst and TNS | +209.9 ps, 0.0 ps | +816.5 ps, 0.0 ps | +627.3 ps, 0.0 ps | +804.5 ps, 0.0 ps |
-| Hold at WC, worst and TNS | +71.8 ps, 0.0 ps | +70.3 ps, 0.0 ps | +68.4 ps, 0.0 ps | +83.6 ps, 0.0 ps |
-| Hold at BC, worst and TNS | +55.4 ps, 0.0 ps | +57.2 ps, 0.0 ps | +56.7 ps, 0.0 ps | +53.8 ps, 0.0 ps |
-| Routed nets | 11,230 of 11,230 | 2,128 of 2,128 | 26,014 of 26,014 | 29,843 of 29,843 |
-| Router DRC violations | 0 | 0 | 0 | 0 |
-| Ports with both delays | 951 (60 constant, 22 unconnected, 0 untimed) | 197 (0 constant, 0 unconnected, 0 untimed) | 2,282 (0 constant, 0 unconnected, 0 untimed) | 342 (0 constant, 0 unconnected, 0 untimed) |
-| Run time and peak memory | 31 min, 4.4 GB, `PNR_CORES=6` | 8 min, 2.2 GB, `PNR_CORES=5` | 82 min, 8.6 GB, `PNR_CORES=6` | 65 min, 9.9 GB, `PNR_CORES=6` |
+| Figure | Host | Detect cell sum | Detect merge | Wideband two-point kernel | Radix-5 Winograd core |
+| --- | --- | --- | --- | --- | --- |
+| Top and parameters | `aq_host_flat`, `WIDEBAND=0` | `aq_detect_cell_sum` | `aq_detect_merge` | `aq_xf_p2` | `aq_xf_wino5` |
+| Result | pass | pass | pass | pass | pass |
+| Port reference pin, arrival late and early | 191.9 ps, 111.8 ps | 133.9 ps, 67.0 ps | 244.0 ps, 147.1 ps | 253.4 ps, 158.4 ps | 229.8 ps, 136.3 ps |
+| Hold buffers after clock tree synthesis | 1,992 | 511 | 2,960 | 4,677 | 3,306 |
+| Standard cells | 10,776 | 1,990 | 24,097 | 29,828 | 21,684 |
+| Macros | 0 | 0 | 0 | 0 | 0 |
+| Area, cells and macros | 1,386 um2 | 298 um2 | 3,292 um2 | 4,151 um2 | 3,120 um2 |
+| Die area | 3,424 um2 | 811 um2 | 7,794 um2 | 10,134 um2 | 7,671 um2 |
+| Setup at WC, worst and TNS | +62.1 ps, 0.0 ps | +595.3 ps, 0.0 ps | +332.4 ps, 0.0 ps | +525.1 ps, 0.0 ps | +257.0 ps, 0.0 ps |
+| Setup at BC, worst and TNS | +209.9 ps, 0.0 ps | +816.5 ps, 0.0 ps | +627.3 ps, 0.0 ps | +804.5 ps, 0.0 ps | +655.8 ps, 0.0 ps |
+| Hold at WC, worst and TNS | +71.8 ps, 0.0 ps | +70.3 ps, 0.0 ps | +68.4 ps, 0.0 ps | +83.6 ps, 0.0 ps | +75.0 ps, 0.0 ps |
+| Hold at BC, worst and TNS | +55.4 ps, 0.0 ps | +57.2 ps, 0.0 ps | +56.7 ps, 0.0 ps | +53.8 ps, 0.0 ps | +52.5 ps, 0.0 ps |
+| Routed nets | 11,230 of 11,230 | 2,128 of 2,128 | 26,014 of 26,014 | 29,843 of 29,843 | 21,743 of 21,743 |
+| Router DRC violations | 0 | 0 | 0 | 0 | 0 |
+| Ports with both delays | 951 (60 constant, 22 unconnected, 0 untimed) | 197 (0 constant, 0 unconnected, 0 untimed) | 2,282 (0 constant, 0 unconnected, 0 untimed) | 342 (0 constant, 0 unconnected, 0 untimed) | 470 (10 constant, 0 unconnected, 0 untimed) |
+| Run time and peak memory | 31 min, 4.4 GB, `PNR_CORES=6` | 8 min, 2.2 GB, `PNR_CORES=5` | 82 min, 8.6 GB, `PNR_CORES=6` | 65 min, 9.9 GB, `PNR_CORES=6` | 50 min, 7.4 GB, `PNR_CORES=4` |
 
 The hold buffers are most of the growth over the cell counts of synthesis.
 Every port is now held for 50 ps plus the 60 ps margin against a clock that
@@ -718,7 +718,8 @@ core was laid out with the `clk_io` source latency and a hold margin of
 
 The Winograd core failed hold at BC by 1.4 ps on five outputs driven
 straight from registers (`out_re[19]` the worst), which the repair had left
-at +30 ps on estimated parasitics.
+at +30 ps on estimated parasitics. Its second run, with the present
+constraints and the 60 ps hold margin, passes (first table).
 
 The table goes on with the transform, replica and store partitions.
 
@@ -902,10 +903,7 @@ Each line is a failing test, a missed target or a feature not yet built.
   `top_speed_long`, `top_wb_t15` and `make mutants` have run on it and pass.
 - The detect lane layout was stopped in detailed routing when it passed
   8 GB of memory, after meeting setup (+46.7 ps at WC) and hold after clock
-  tree synthesis, so it has no routed result. The radix-5 Winograd core
-  failed hold at BC by 1.4 ps in its one run with the port clock latency
-  (five outputs, `out_re[19]` the worst), before the hold margin was raised
-  to 60 ps, and has not been run again. The whole replica (38,391 cells),
+  tree synthesis, so it has no routed result. The whole replica (38,391 cells),
   the whole store (53,033 cells at 800 points) and the wideband sixteen-point
   kernel have not been laid out. Of the partitions that passed before the
   present constraints, only the host and the cell sum have been run with
