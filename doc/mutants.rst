@@ -45,11 +45,12 @@ by the words of its identifiers (for example ``valid``, ``state`` and
 of the other is not drawn.
 
 A line is free when no row of ``mutants.tsv`` or ``removed.tsv`` holds it.
-Each draw puts the free lines of a unit and class in order with ``shuf`` and
-a fixed random source, so the same sources and tables give the same draw. The
-first lines in that order that take an operator become rows. A later draw of
-the same unit and class orders a shorter list, so its order is not the rest
-of the first one. The operator of a line is chosen from
+A draw puts every candidate line of a unit and class in order with ``shuf``
+and a fixed random source, and the first free lines in that order that take
+an operator become rows. Lines that hold rows stay in the list, so a later
+draw of the same sources goes on with the order of the first one. Row 23
+was drawn before the script worked this way, from an order of the free lines
+alone (section 3.3). The operator of a line is chosen from
 the operators that apply to it by a hash of its file, number and text. Table 2
 lists the operators.
 

@@ -207,7 +207,7 @@ def draw(unit):
             if not code.strip() or SKIP_START.match(code.strip()) or "begin :" in code:
                 continue
             klass = line_class(code)
-            if klass and (relative, str(number)) not in used:
+            if klass:
                 candidates[klass].append("%s:%d" % (relative, number))
 
     added_rows = []
@@ -216,7 +216,9 @@ def draw(unit):
         if count <= 0:
             continue
 
-        # Lines are put in order once by shuf with a fixed random source
+        # Lines are put in order by shuf with a fixed random source. The order
+        # holds the lines of earlier rows too, so a later draw of the same
+        # sources goes on where the first one stopped.
         order = subprocess.run(["bash", "-c", "shuf --random-source=<(yes %s-%s)" % (unit, klass)],
                                input="\n".join(candidates[klass]) + "\n", capture_output=True,
                                text=True, check=True).stdout.split()
@@ -225,6 +227,8 @@ def draw(unit):
             if added == count:
                 break
             relative, number = entry.rsplit(":", 1)
+            if (relative, number) in used:
+                continue
             lines = sources[relative]
             code = lines[int(number) - 1].split("//")[0].rstrip()
             picked = mutation(relative, int(number), code, klass)
