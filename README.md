@@ -896,7 +896,8 @@ Each line is a failing test, a missed target or a feature not yet built.
   of their first run, not before it, so the first tests of their five
   survivors appear in no commit. Row 23 came from a second draw of the
   sequencer's control lines, which shuffled the free lines again instead of
-  taking the next line of the first order. The draw does not reproduce the
+  taking the next line of the first order (the draw script now keeps the
+  first order). The draw does not reproduce the
   transform rows 1 to 8 from the committed RTL (Mutation tests, section 3.3).
 - The entry `top_wb_sweep` of `make long` (a known failure, above) has not
   been run on the present RTL. `make nb-sweep-200`, `make wb-sweep-200`,
