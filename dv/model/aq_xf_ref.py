@@ -100,6 +100,90 @@ def zero_out_exp(n1, r5_digits, in_exp, in_shift):
     return exponent
 
 
+# -----------------------------------------------------------------------------
+# Pass model
+# -----------------------------------------------------------------------------
+# Each pass is computed exactly in float64, then shifted, rounded half to even
+# and clipped. The kernels use 18-bit constants and twiddles, so a value that
+# goes through a constant multiply can be off by an LSB, and a bit length
+# taken from such values can differ. Values that need no constant multiply,
+# such as an impulse at x0 with unit twiddles, are exact.
+def round_shift_clip(values, shift):
+    return np.clip(np.rint(values * 2.0 ** -shift), DATA_MIN, DATA_MAX)
+
+
+def bit_length(values):
+    words = np.concatenate([values.real.ravel(), values.imag.ravel()]).astype(np.int64)
+    return int(np.bitwise_or.reduce(words ^ (words >> 63))).bit_length()
+
+
+def radix5_pass(data, digit, r5_digits):
+    low = 5 ** digit
+    blocks = data.reshape(data.shape[0], -1, 5, low)
+    spectrum = np.fft.fft(blocks, axis=2)
+    turns = np.outer(np.arange(5), np.arange(low)) * 5 ** (r5_digits - 1 - digit)
+    spectrum = spectrum * np.exp(-2j * np.pi * turns / 5 ** r5_digits)
+    return spectrum.reshape(data.shape)
+
+
+def p16_pass(data):
+    result = np.empty_like(data)
+    result[0::2] = np.fft.fft(data[0::2], axis=0)
+    result[1::2] = np.fft.fft(data[1::2], axis=0)
+    return result
+
+
+def p2_pass(data):
+    odd = data[1::2] * np.exp(-2j * np.pi * np.arange(16) / 32)[:, None]
+    result = np.empty_like(data)
+    result[0::2] = data[0::2] + odd
+    result[1::2] = data[0::2] - odd
+    return result
+
+
+def pass_model(re, im, n1, r5_digits, in_shift=FULL_SCALE_SHIFT, in_exp=0):
+    """Output in frequency order, out_exp, and (kind, shift, b) of every pass."""
+    n2 = 5 ** r5_digits
+    index = np.arange(n1 * n2)
+    data = np.zeros((n1, n2), dtype=np.complex128)
+    data[index % n1, index % n2] = np.asarray(re) + 1j * np.asarray(im)
+
+    # Pass schedule
+    digits = list(range(r5_digits - 1, -1, -1))
+    middle = [("r5", GROWTH_R5, lambda x, d=d: radix5_pass(x, d, r5_digits))
+              for d in digits[:2 if r5_digits >= 3 else 1]]
+    if n1 == 8:
+        power_of_two = [("p8", GROWTH_P8, lambda x: np.fft.fft(x, axis=0))]
+    else:
+        power_of_two = [("p16", GROWTH_P16, p16_pass), ("p2", GROWTH_P2, p2_pass)]
+    after = [("r5", GROWTH_R5, lambda x, d=d: radix5_pass(x, d, r5_digits))
+             for d in digits[len(middle):]]
+    schedule = middle + power_of_two + after
+
+    # Shifts from the bit length of the pass before
+    passes = []
+    exponent = held_exponent(in_exp + in_shift)
+    for number, (kind, growth, compute) in enumerate(schedule):
+        if number == 0:
+            shift = in_shift
+        else:
+            shift = growth + passes[-1][2] - (DATA_W - 1)
+            exponent = held_exponent(exponent + shift)
+        values = compute(data)
+        data = round_shift_clip(values.real, shift) + 1j * round_shift_clip(values.imag, shift)
+        passes.append((kind, shift, bit_length(data)))
+
+    # Storage to frequency order
+    stored = np.arange(n1) if n1 == 8 else 2 * (np.arange(n1) % 16) + np.arange(n1) // 16
+    reversed_k2 = np.zeros(n2, dtype=np.int64)
+    for position in range(r5_digits):
+        reversed_k2 = reversed_k2 * 5 + (np.arange(n2) // 5 ** position) % 5
+    k1, k2 = np.meshgrid(np.arange(n1), np.arange(n2), indexing="ij")
+    out = np.empty(n1 * n2, dtype=np.complex128)
+    out[(n2 * k1 + n1 * k2) % (n1 * n2)] = data[stored[k1], reversed_k2[k2]]
+    return out.real.astype(np.int64), out.imag.astype(np.int64), exponent, passes
+
+
 def sqnr_db(expected, seen):
     signal = float(np.sum(np.abs(expected) ** 2))
     noise = float(np.sum(np.abs(expected - seen) ** 2))
