@@ -652,6 +652,109 @@ def test_reset(args):
 
 
 # -----------------------------------------------------------------------------
+# Test 7: 8-point pass with shift 0
+# -----------------------------------------------------------------------------
+# Section 6 of the transform specification takes the bit length of a negative
+# component from |x| - 1, so a pass that writes -2^15 as its largest magnitude
+# has b = 15 and the 8-point pass after it shifts by 0. An impulse at n2 = 0
+# with a component just below -2^(18 + in_shift) reaches it: the two radix-5
+# passes before the 8-point pass copy it with unit twiddles, and the second
+# one rounds it to -2^15. The outputs are the same with an 8-point shift of 0 or 1, so the
+# shift is seen only in the cover points, one simulation per vector.
+P8_POINTS = {-1: "cp_xf_p8_shift_negative", 0: "cp_xf_p8_shift_zero",
+             1: "cp_xf_p8_shift_positive"}
+P8_VECTORS = [
+    # position (N2 stands for n = N2), I, Q, in_shift, model 8-point shift
+    (0, -262145, 0, 0, 0),
+    (0, -262148, -262148, 0, 0),
+    ("N2", 0, -262146, 1, 0),
+    (0, 0, -262148, 2, 0),
+    (0, 262144, 0, 0, 1),
+]
+MODEL_LSB_TOL = 1
+
+
+def point_hits(path):
+    hits = {}
+    for line in path.read_text().splitlines():
+        if not line.startswith("C '"):
+            continue
+        key, _, count = line[3:].rpartition("' ")
+        fields = dict(item.split("\x02", 1) for item in key.split("\x01")[1:])
+        if fields.get("t") == "user":
+            label = fields.get("o", "")
+            hits[label] = hits.get(label, 0) + int(count)
+    return hits
+
+
+def p8_shift_jobs(n1, r5_digits):
+    n = ref.points(n1, r5_digits)
+    jobs = []
+    for position, value_re, value_im, in_shift, shift in P8_VECTORS:
+        position = 5 ** r5_digits if position == "N2" else position
+        re, im = np.zeros(n, dtype=np.int64), np.zeros(n, dtype=np.int64)
+        re[position], im[position] = value_re, value_im
+        job = ref.Job(re, im, in_shift=in_shift, seed=len(jobs) + 1,
+                      label="impulse at %d of (%d, %d)" % (position, value_re, value_im))
+        job.p8_shift = shift
+        jobs.append(job)
+    return jobs
+
+
+def test_p8_shift(args):
+    check = Check("p8_shift")
+    for size in ("8x125", "8x625"):
+        n1, r5_digits = SIZES[size]
+        jobs = p8_shift_jobs(n1, r5_digits)
+        folder = args.build_dir / ("tb_" + size)
+        tags = ["p8_shift_%d" % index for index in range(len(jobs))]
+        data_files = [coverage_file(folder / (tag + ".out"), folder.name + "_" + tag)
+                      for tag in tags]
+        for data in data_files:
+            if data.exists():
+                data.unlink()
+        results, problems = run_size(args, size, "p8_shift", jobs, split=len(jobs))
+        for problem in problems:
+            check.fail(problem)
+        for job, result, data in zip(jobs, results, data_files):
+            name = "%s %s" % (size, describe(job))
+            out_re, out_im, out_exp, passes = ref.pass_model(job.re, job.im, n1, r5_digits,
+                                                             job.in_shift, job.in_exp)
+            shifts = [shift for _, shift, _ in passes]
+            model_shift = [shift for kind, shift, _ in passes if kind == "p8"][0]
+            if model_shift != job.p8_shift:
+                check.fail("%s: model 8-point shift %d, vector chosen for %d" %
+                           (name, model_shift, job.p8_shift))
+
+            # Outputs against the pass model
+            if result is None:
+                check.fail("%s: no result" % name)
+                continue
+            check_accuracy(check, job, result)
+            if result.out_exp != out_exp:
+                check.fail("%s: out_exp %d, model %d" % (name, result.out_exp, out_exp))
+            worst = int(max(np.max(np.abs(result.out_re - out_re)),
+                            np.max(np.abs(result.out_im - out_im))))
+            if worst > MODEL_LSB_TOL:
+                check.fail("%s: output %d LSB from the model" % (name, worst))
+
+            # Cover points of this simulation alone
+            hits = point_hits(data) if data.exists() else {}
+            expected = P8_POINTS[int(np.sign(model_shift))]
+            for label in P8_POINTS.values():
+                if label not in hits:
+                    check.fail("%s: no %s in %s" % (name, label, data))
+                elif (hits[label] > 0) != (label == expected):
+                    check.fail("%s: %s hit %d times, model 8-point shift %d" %
+                               (name, label, hits[label], model_shift))
+            check.figure("%-6s %-34s in_shift %d  model shifts %-16s out_exp %d  "
+                         "%s hits %s" % (size, job.label, job.in_shift,
+                                         " ".join(map(str, shifts)), result.out_exp,
+                                         P8_POINTS[0], hits.get(P8_POINTS[0])))
+    return check.finish()
+
+
+# -----------------------------------------------------------------------------
 # Main
 # -----------------------------------------------------------------------------
 TESTS = {
@@ -661,6 +764,7 @@ TESTS = {
     "corners": test_corners,
     "bubbles": test_bubbles,
     "reset": test_reset,
+    "p8_shift": test_p8_shift,
 }
 
 
