@@ -112,6 +112,15 @@ For a transform whose pass 0 writes only zeros the model also gives
 each step held to -128 .. 127, as the transform specification (section 6)
 states.
 
+``pass_model`` follows the pass schedule and the shift rule of the transform
+specification (sections 3 and 6) one pass at a time. It computes each pass
+exactly in float64, shifts, rounds half to even and clips to 20 bits, and
+returns the output mantissas in frequency order, ``out_exp`` and the shift
+and bit length b of every pass. The kernels use 18-bit constants and
+twiddles, so a value that goes through a constant multiply can differ from
+the model by an LSB. Values that need no constant multiply, such as an
+impulse at x0 with unit twiddles, are exact.
+
 3. Tests
 ========
 
@@ -136,6 +145,7 @@ Each test is one argument of ``run_transform_tests.py``. Table 3 lists them.
    reset        8 x 125, 32 x 25,       10 resets in the input, the middle       Monitor checks after each reset, SQNR >= 70
                 8 x 625                 passes and the output, each followed     dB and no saturation on every following
                                         by a full transform                      transform
+   p8_shift     8 x 125, 8 x 625        5 impulses, one simulation each          Section 5
    ===========  ======================  =======================================  ==========================================
 
 The 200 vectors of the SQNR tests are split over two simulations that run at
@@ -189,14 +199,52 @@ bin. The tolerances are 128 to 512 times the resolution of a 20-bit result
 for the 18-bit constants, while a misplaced or wrongly rotated bin is off by
 the full magnitude.
 
-5. Results
+5. Eight-point shift vectors
+============================
+
+The 8-point pass shifts by 4 + b - 19, where b is the bit length of the
+radix-5 pass before it. That pass writes a component of at least 2^14.5, so
+the shift is 0 only when every component it writes lies in -2^15 .. 2^15 - 1.
+Because the bit length of a negative component is taken from ``|x| - 1``, a
+largest magnitude of exactly 2^15 on a negative component gives b = 15. An
+impulse at n2 = 0 with a component just below -2^(18 + in_shift) produces it,
+because the radix-5 passes before the 8-point pass copy the impulse with
+unit twiddles and the second one rounds it to -2^15.
+
+The shift does not change the outputs of these vectors, so each runs in a
+simulation of its own, and its coverage data must show the 8-point cover
+point (``cp_xf_p8_shift_positive``, ``_zero`` or ``_negative``) of the
+model's shift, and no other. Table 5 lists the vectors with the pass shifts
+of the model at 8 x 625. They run at 8 x 125 and 8 x 625, and the last one
+is a control with shift 1.
+
+.. table:: Table 5. Eight-point shift vectors
+
+   =========================  ========  =================  ============================
+   Impulse                    in_shift  Shifts, 8 x 625    8-point cover point
+   =========================  ========  =================  ============================
+   x[0] = (-262145, 0)        0         0, 3, 0, -1, 0     ``cp_xf_p8_shift_zero``
+   x[0] = (-262148, -262148)  0         0, 3, 0, -1, 0     ``cp_xf_p8_shift_zero``
+   x[N2] = (0, -262146)       1         1, 2, 0, 0, 0      ``cp_xf_p8_shift_zero``
+   x[0] = (0, -262148)        2         2, 1, 0, -1, 0     ``cp_xf_p8_shift_zero``
+   x[0] = (262144, 0)         0         0, 3, 1, -1, 0     ``cp_xf_p8_shift_positive``
+   =========================  ========  =================  ============================
+
+The second and fourth vectors put the second radix-5 result exactly on
+-32,768.5, which rounding half to even takes to -32,768. Every vector must also give
+``done_sat`` low, an SQNR of at least 70 dB, the model's ``out_exp`` and
+every output component within 1 LSB of the model. The vector at N2 has
+n1 = 1, so the 8-point pass turns it by every power of W8.
+
+6. Results
 ==========
 
-Table 5 gives the figures printed by ``make test`` (tests
+Table 6 gives the figures printed by ``make test`` (tests
 ``transform_sqnr_5000``, ``transform_sqnr_20000``, ``transform_reduced``,
-``transform_corners``, ``transform_bubbles`` and ``transform_reset``).
+``transform_corners``, ``transform_bubbles``, ``transform_reset`` and
+``transform_p8_shift``).
 
-.. table:: Table 5. Measured figures
+.. table:: Table 6. Measured figures
 
    ============  ============================================  ==================  ==================
    Test          Figure                                        Measured            Target
@@ -219,19 +267,21 @@ Table 5 gives the figures printed by ``make test`` (tests
                                                                size
    reset         Worst SQNR after reset at 8 x 125, 32 x 25,   90.60, 90.30,       >= 70 dB
                  8 x 625                                       89.90 dB
+   p8_shift      Vectors that hit ``cp_xf_p8_shift_zero`` at   4 and 4 of 5        The 4 vectors of
+                 8 x 125 and 8 x 625                                               shift 0
    ============  ============================================  ==================  ==================
 
 Back to back, a new transform starts every 5,375 cycles at 5,000 points and
 every 26,151 cycles at 20,000 points.
 
-6. Running
+7. Running
 ==========
 
 A single test is run from the repository root as follows::
 
    python3 dv/transform/run_transform_tests.py sqnr_5000
 
-The argument ``all`` runs the six tests in turn. Builds are placed in
+The argument ``all`` runs the seven tests in turn. Builds are placed in
 ``$AQ_BUILD/transform`` (``build/transform`` by default), one folder per size,
 and a size is rebuilt only when a source or the build command changes. The
 option ``--jobs`` sets how many simulations an SQNR test runs at once (2).
