@@ -807,16 +807,27 @@ less than 2^29. A clipped record mantissa needs a transform exponent above
 correlations of an all-zero block are held at -128, which the transform
 flags only when its first pass wrote a nonzero value.
 
-One point of a build where it applies is not reached: the 8-point pass with
-shift 0. Its shift is 4 + b - 19, where b is the bit length of the largest
-component that the radix-5 pass before it writes. That pass writes a
-component of at least 2^14.5 after its own shift, so b is at least 15 and
-the shift at least 0, or -15 for an all-zero input. Shift 0 needs b of
-exactly 15, a radix-5 pass whose outputs stay below its largest input
-component after the shift. A single nonzero point per butterfly, which is
-what the sparse correlation inputs of the tests give, leaves b at 16. The
-bounds do not rule out an input that gives 15, so the point is not excluded,
-and ``cover_points`` fails on it.
+One point of a build where it applies is not reached by the top-level
+tests: the 8-point pass with shift 0. Its shift is 4 + b - 19, where b is the
+bit length of the largest component that the radix-5 pass before it writes.
+That pass writes a component of at least 2^14.5 after its own shift, so b is
+at least 15 and the shift at least 0, or -15 for an all-zero input. Shift 0
+needs every component that the pass writes to lie in -2^15 .. 2^15 - 1. The
+bit length of a negative component is taken from ``|x| - 1``, so -2^15 gives
+b = 15. The sparse correlation inputs of the top-level tests give a single
+nonzero point per butterfly and leave b at 16.
+
+The transform testbench reaches the point with impulses at n2 = 0, such as
+x[0] = (-262145, 0) with ``in_shift`` 0, which the radix-5 pass before the
+8-point pass writes as -32,768 (Transform verification, section 5). In one
+run of ``transform_p8_shift`` alone
+(``python3 dv/transform/run_transform_tests.py p8_shift``),
+``cp_xf_p8_shift_zero`` was hit once in each of the four simulations of
+shift 0 at 8 x 625 and at 8 x 125, and not in the control. The test entry in
+its row of Table 14 comes from that run. ``cover_points`` counts only the
+data of the top-level builds, so these hits do not count there, and the
+point still fails it. The bounds do not rule out a top-level input that
+gives b = 15, so the point is not excluded.
 
 Table 14 lists every point with the builds in which it applies, its hit
 count in each build and the entries whose simulations hit it. The figures
@@ -958,7 +969,7 @@ it.
                                                                                                                                           wb_zero_constant, 1 more
    cp_xf_p8_shift_positive                       8-point pass, shift above 0                           NB       6,699        -            abort, abort_early, abort_states, 31
                                                                                                                                           more
-   cp_xf_p8_shift_zero                           8-point pass, shift 0                                 NB       0            -            None
+   cp_xf_p8_shift_zero                           8-point pass, shift 0                                 NB       0            -            transform_p8_shift
    cp_xf_p8_shift_negative                       8-point pass, shift below 0                           NB       81           -            sparse_spectra, transform_corners
    cp_xf_p16_shift_positive                      16-point pass, shift above 0                          WB       -            1,111        transform_reduced, transform_reset,
                                                                                                                                           transform_sqnr_20000, 10 more

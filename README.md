@@ -954,12 +954,16 @@ Each line is a failing test, a missed target or a feature not yet built.
 - At gate level the transform monitor is not bound, so the transform SQNR,
   span and schedule checks run on the RTL only.
 - `cover_points` (failing, listed in `dv/known_failures.txt`): the
-  narrowband 8-point pass with shift 0 (`cp_xf_p8_shift_zero`) has no hit.
-  Its shift is 4 + b - 19, where b is the bit length of the largest component
-  written by the radix-5 pass before it, which writes one of at least 2^14.5,
-  so the shift is 0 only when b is exactly 15. That needs a radix-5 pass that
-  does not grow its largest component, and no input from the ports has been
-  found that gives it. A second search used a float64 model of the
+  narrowband 8-point pass with shift 0 (`cp_xf_p8_shift_zero`) has no hit in
+  the top-level tests. Its shift is 4 + b - 19, where b is the bit length of
+  the largest component written by the radix-5 pass before it, which writes
+  one of at least 2^14.5, so the shift is 0 only when b is exactly 15. That
+  needs a radix-5 pass that does not grow its largest component, and no
+  input from the top-level ports has been found that gives it. The
+  transform testbench reaches the point (`transform_p8_shift`) with impulses
+  at n2 = 0 that the pass before the 8-point pass writes as -32,768, whose
+  bit length is 15, but `cover_points` counts only the top-level data. A
+  second search used a float64 model of the
   narrowband passes on data blocks at the offset carrier word, where the
   inputs are real multiples of {1, 3}, exhaustively over the sum row and by
   hill climbing and annealing over the others. Its best input still left the
