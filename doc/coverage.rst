@@ -63,7 +63,11 @@ misses one fails.
 The labeled cover properties of the bound checkers (a label that begins
 ``cp_``) and the bins of testbench covergroups whose name begins ``cg_`` are
 listed with their hit counts for each build, narrowband and wideband, from
-the merged data of that build's top-level runs. Verilator writes a cover
+the merged data of that build's top-level runs and of the transform
+testbench runs at that build's size (8 x 625 for the narrowband build and
+32 x 625 for the wideband build). At its build's size the transform
+testbench holds the same module, parameters and bound checker as the build,
+so its hits of the transform's cover points count for the build. Verilator writes a cover
 property as a point of type ``user`` named by its label, and a covergroup bin
 as a point of type ``covergroup``. A point with no hit fails the run unless
 an exclusion names it. A build whose data holds none of these points is

@@ -807,8 +807,8 @@ less than 2^29. A clipped record mantissa needs a transform exponent above
 correlations of an all-zero block are held at -128, which the transform
 flags only when its first pass wrote a nonzero value.
 
-One point of a build where it applies is not reached by the top-level
-tests: the 8-point pass with shift 0. Its shift is 4 + b - 19, where b is the
+One point of a build where it applies is reached only by the transform
+testbench: the 8-point pass with shift 0. Its shift is 4 + b - 19, where b is the
 bit length of the largest component that the radix-5 pass before it writes.
 That pass writes a component of at least 2^14.5 after its own shift, so b is
 at least 15 and the shift at least 0, or -15 for an all-zero input. Shift 0
@@ -823,11 +823,11 @@ x[0] = (-262145, 0) with ``in_shift`` 0, which the radix-5 pass before the
 run of ``transform_p8_shift`` alone
 (``python3 dv/transform/run_transform_tests.py p8_shift``),
 ``cp_xf_p8_shift_zero`` was hit once in each of the four simulations of
-shift 0 at 8 x 625 and at 8 x 125, and not in the control. The test entry in
-its row of Table 14 comes from that run. ``cover_points`` counts only the
-data of the top-level builds, so these hits do not count there, and the
-point still fails it. The bounds do not rule out a top-level input that
-gives b = 15, so the point is not excluded.
+shift 0 at 8 x 625 and at 8 x 125, and not in the control. ``cover_points`` counts the transform testbench
+runs at the narrowband size (8 x 625) with the narrowband build's data
+(Coverage, section 2), so these hits count there. The bounds do not rule
+out a top-level input that gives b = 15, but none of the top-level tests
+gives it.
 
 Table 14 lists every point with the builds in which it applies, its hit
 count in each build and the entries whose simulations hit it. The figures

@@ -28,8 +28,7 @@ def point_hits(build):
     for path in files:
         test = path.parent.name
         test = test[len("top_"):] if test.startswith("top_") else test
-        kind = next((name for name in coverage.BUILDS
-                     if path.name.startswith("top_%s_" % name)), None)
+        kind = coverage.build_of(path)
         for line in path.read_text().splitlines():
             match = coverage.POINT.match(line)
             if not match:

@@ -23,6 +23,10 @@ EXCLUSIONS = REPO / "dv" / "coverage" / "exclusions.txt"
 DESIGN_LIST = "rtl/aq_rtl.f"
 BUILDS = ("nb", "wb")
 
+# The transform testbench at a build's own size runs the same module with the
+# same parameters and checker as that build, so its hits count for the build
+TRANSFORM_SIZES = {"nb": "tb_8x625_", "wb": "tb_32x625_"}
+
 # Tests of these runners simulate and must leave data, unless they only build or
 # combine, or run on a model without coverage
 SIMULATING = re.compile(r"(run_top_tests|run_transform_tests|run_detect_tests|"
@@ -212,6 +216,13 @@ def unit_figures(folder, points, entries, errors):
 
 
 # Labeled cover properties (cp_) and covergroup bins (cg_) of one build's top-level runs
+def build_of(path):
+    for name in BUILDS:
+        if path.name.startswith(("top_%s_" % name, TRANSFORM_SIZES[name])):
+            return name
+    return None
+
+
 def cover_points(build, points, entries, errors):
     listed = 0
     for fields, count in sorted(points, key=lambda item: (item[0]["f"], int(item[0]["l"]))):
@@ -254,10 +265,10 @@ def main():
         if part != "points":
             unit_figures(folder, merge(files, folder / "merged.dat"), entries, errors)
         for name in BUILDS if part != "lines" else ():
-            mine = [path for path in files if path.name.startswith("top_%s_" % name)]
-            if not mine:
+            if not any(path.name.startswith("top_%s_" % name) for path in files):
                 errors.append("no top-level data of the %s build" % name)
                 continue
+            mine = [path for path in files if build_of(path) == name]
             cover_points(name, merge(mine, folder / ("top_%s.dat" % name)), entries, errors)
 
         # An entry on a design file excludes line and branch points, any other a cover point
