@@ -123,6 +123,17 @@ endif
 export SKIP_CTS_REPAIR_TIMING = 1
 export POST_CTS_TCL           = $(SYN_HOME)/cts_io_latency.tcl
 
+# The capture's snapshot macros stand in back-to-back pairs 22 um apart. By
+# default the tree clusters them in fours across up to 333 um, and the long
+# leaf wires spread the macro clock by 377 ps at BC, which the hold repair
+# then pays for on every write path into the macros. Each pair is clustered
+# alone instead. CTS_ARGS replaces the flow's arguments, so its two defaults
+# are repeated.
+ifeq ($(DESIGN_NAME),aq_capture_flat)
+export CTS_ARGS = -sink_clustering_enable -repair_clock_nets \
+                  -macro_clustering_size 2 -macro_clustering_max_diameter 30
+endif
+
 # Hold is repaired on estimated parasitics, and the extracted ones of the
 # routed layout came out up to 31 ps worse on output ports, so the repair
 # aims 60 ps past zero
