@@ -797,13 +797,57 @@ output port, which the default budgets of 40 % on each side leave 333 ps.
 In `aq_top` the request comes straight from a register of the replica's
 fetch, so that budget is smaller than the design's, but no override has
 been given for it. Hold on outputs was left failing by up to 293.2 ps
-(`ctl_oldest_epoch[18]` the worst) after 731 hold buffers. Those outputs
-leave registers that the tree clocks well ahead of the median, so the
-single port latency (see Known issues) asks far more hold delay of them
-than the design does. At that stage no path from the macros to
-`snap_rdata` failed, where the earlier runs failed by up to 964.5 ps. The
-run was still in detailed routing when these figures were written down, so
-it has no routed result.
+(`ctl_oldest_epoch[18]` the worst) after 731 hold buffers. The hold check
+of those outputs took the port clock at its late latency of 969.0 ps, from
+placement and WC, against a launch at BC with the parasitics of global
+routing. Those parasitics make the whole tree about 200 ps faster at BC
+than the estimate from placement, and the register of
+`ctl_oldest_epoch[18]` is then clocked at 461.4 ps against 468.8 ps at the
+median register pin, so it is not early against the median. At that stage
+no path from the macros to `snap_rdata` failed, where the earlier runs
+failed by up to 964.5 ps. The run was still in detailed routing when these
+figures were written down, so it has no routed result.
+
+Clock tree synthesis was run again on the placement of the third run with
+the present constraints (the flow's `cts` target on its `3_place.odb`, with
+the SDC written by the flow's `synth` target from the same netlist). The
+table below gives the figures after the repair of `syn/cts_io_latency.tcl`,
+with estimated parasitics, for the flow's default clustering and for the
+clustering of each macro pair alone, which `syn/config.mk` now selects for
+the capture. Arrivals are those of the rising edge of clk at the clock
+pins.
+
+| Figure | Default clustering | Macros clustered in pairs |
+| --- | --- | --- |
+| Port reference pin, arrival late and early | 969.0 ps, 666.6 ps | 954.6 ps, 662.2 ps |
+| Register clock pins, WC late | 890.2 ps to 1,269.6 ps | 875.8 ps to 1,255.2 ps |
+| Register clock pins, BC early | 604.5 ps to 889.9 ps | 600.1 ps to 885.5 ps |
+| Macro clock pins, WC late | 775.8 ps to 1,280.3 ps | 780.8 ps to 1,157.7 ps |
+| Macro clock pins, BC early | 557.1 ps to 934.1 ps | 547.0 ps to 815.0 ps |
+| Hold buffers | 3,812 | 3,240 |
+| Setup at WC, worst and TNS | +113.5 ps, 0.0 ps | +121.9 ps, 0.0 ps |
+| Setup at BC, worst and TNS | +549.9 ps, 0.0 ps | +549.1 ps, 0.0 ps |
+| Hold at WC, worst and TNS | +60.4 ps, 0.0 ps | +61.1 ps, 0.0 ps |
+| Hold at BC, worst and TNS | +56.1 ps, 0.0 ps | +59.7 ps, 0.0 ps |
+
+With the default clustering and before the repair, the 169 registers that
+drive output ports were clocked at BC between 34.5 ps ahead of the
+reference pin and 37.0 ps behind it, and the worst output hold slack was
++5.9 ps. Most hold buffers go elsewhere. In both trees 1,084 follow the
+outputs of the sample FIFO's 1,088 slot registers, whose loops back through
+their own enable multiplexers have 52.1 ps to 60.8 ps of hold slack at BC,
+below the 60 ps margin although both ends share the clock. The write data
+registers get 856 with the default clustering and 294 with the pairs, for
+the macros' late clock and their hold time of 50 ps. The fe_clk inputs
+count from the ideal edge of fe_clk, whose tree adds at least 458 ps at BC,
+so they need hold buffers as well. With the pairs, two buffers of the macro
+tree exceed the slew limit of 320 ps with estimated parasitics, by up to
+19.6 ps, where the default tree has one, by 4.4 ps, and one register leaf
+exceeds it by 0.6 ps in both. Global routing was not run on either tree. On
+the global routing of the third run, whose tree is the default one, every
+register pin arrives 169 ps to 291 ps earlier at BC than on the estimate
+from placement, and the reference pin 201 ps earlier, so the port budgets
+move with the registers that face the ports.
 
 The detect lane met setup and hold after clock tree synthesis, with no
 global routing overflow, but its router grew past the memory allowed for
@@ -868,13 +912,16 @@ Each line is a failing test, a missed target or a feature not yet built.
   port-to-port path `snap_req` to `snap_gnt`, and hold fails by up to
   293.2 ps on register-driven outputs. The constraints of that run put the
   WC-to-BC spread of the clock tree (303 ps) on every port path, which alone
-  explains the setup failure. The worst hold outputs also leave registers
-  that the tree clocks about 200 ps ahead of its BC median (464 ps against
-  666.6 ps), and the present constraints, which count the port budgets from
-  the median register pin at each corner, still ask that much hold delay of
-  them. `snap_req` now has the budget of a register output. The cell sum,
-  host and two-point kernel pass with the present constraints, but the
-  capture has not been laid out again.
+  explains the setup failure. The hold check of that run took the port
+  clock at the late latency of 969.0 ps from placement, while global
+  routing made the whole tree about 200 ps faster at BC, so the registers
+  of the worst outputs were within 8 ps of the median register pin at that
+  stage. `snap_req` now has the budget of a register output. Clock tree
+  synthesis on the same placement with the present constraints meets setup
+  and hold at both corners after the repair, with estimated parasitics and
+  3,240 hold buffers (see Layout). The cell sum, host and two-point kernel
+  pass with the present constraints, but the capture has not been laid out
+  again.
 - The narrowband build of the present RTL meets 600 MHz before placement by
   only 30.8 ps, on a path through the first stage of a store product
   multiplier (see Synthesis).
