@@ -933,9 +933,9 @@ Each line is a failing test, a missed target or a feature not yet built.
   stage. `snap_req` now has the budget of a register output. Clock tree
   synthesis on the same placement with the present constraints meets setup
   and hold at both corners after the repair, with estimated parasitics and
-  3,240 hold buffers (see Layout). The cell sum, host and two-point kernel
-  pass with the present constraints, but the capture has not been laid out
-  again.
+  3,240 hold buffers (see Layout). The capture, with
+  its macros now clustered in pairs for the clock tree, has not been laid
+  out again.
 - The narrowband build of the present RTL meets 600 MHz before placement by
   only 30.8 ps, on a path through the first stage of a store product
   multiplier (see Synthesis).
