@@ -781,9 +781,10 @@ Seven points cannot be reached from the ports and are listed in
    cp_axi_b_backpressure          BREADY is high from the clock after the AW and last W handshakes
                                   until the response, and a response may not come earlier
    cp_store_component_clipped     The growth bounds keep every stored component below the clip
-   cp_xf_p16_shift_zero           The radix-5 pass before the 16-point pass leaves its largest
-                                  component at 2^14.5 or more, so the 16-point shift is at least 1,
-                                  or -14 for an all-zero block
+   cp_xf_p16_shift_zero           At 32 x 625 the radix-5 pass before the 16-point pass writes a
+                                  component of at least 2^14.5 whenever the first pass writes a
+                                  nonzero value of either sign, so the 16-point shift is at least 1.
+                                  A first pass of zeros gives -14
    cp_xf_r5_first_shift_negative  The first pass shifts by the source's src_shift, which is 0, 2
                                   or 3
    cp_xf_pass_saturated           Only the first pass can clip, and the source scaling keeps it at
