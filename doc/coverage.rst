@@ -146,10 +146,12 @@ a record needs a clip, a source exponent out of range or a saturated
 detector. By the spectrum store and detect specification (section 2.3),
 src_exp of nonzero spectra lies in -79 to 33, and by the transform
 specification (section 6) a correlation with a nonzero output then ends at
-an exponent of at most 56. The correlations of an all-zero block end held at
--128, which the transform flags only when its first pass wrote a nonzero
-value. The detector saturates on an accumulator sum of 2^30 - 1 or a
-transform exponent above 57, while a power word is at most 50 x 2^17.
+an exponent of at most 56. A correlation whose first pass writes only zeros,
+as for an all-zero block, can end held at -128, and the transform does not
+flag it. One whose first pass writes a nonzero value stays within 20 of
+src_exp + 3 and is never held. The detector saturates on an accumulator sum
+of 2^30 - 1 or a transform exponent above 57, while a power word is at most
+50 x 2^17.
 
 4. Coverage figures
 ===================

@@ -791,8 +791,8 @@ Seven points cannot be reached from the ports and are listed in
                                   491,529 or less, against the clip at 524,287
    cp_record_flag_saturated       No transform or stored spectrum clips, src_exp of nonzero spectra
                                   stays in -79 to 33, a correlation with a nonzero output ends at an
-                                  exponent of at most 56, the exponent held at -128 for an all-zero
-                                  block sets no flag, and a power word is below 2^23
+                                  exponent of at most 56, a correlation held at -128 has a first
+                                  pass of zeros and sets no flag, and a power word is below 2^23
    =============================  ==================================================================
 
 The stall of the R and B channels by the memory is covered by
@@ -802,11 +802,14 @@ negative first-pass shift are reached only by the transform testbench
 flag needs a clip, a source exponent out of range or a saturated detector.
 The coverage specification gives the bounds of the first two. A power word
 is at most 50 x 2^17, because the last pass is radix-5 without twiddles and
-leaves every output below 5 sqrt(2) x 2^16 in magnitude, so 64 blocks sum to
-less than 2^29. A clipped record mantissa needs a transform exponent above
-57, and a correlation with a nonzero output ends at most at 33 + 3 + 20. The
-correlations of an all-zero block are held at -128, which the transform
-flags only when its first pass wrote a nonzero value.
+keeps every output at or below 5 sqrt(2) x 2^16 in magnitude, so 64 blocks
+sum to less than 2^29. Only output 0 of a butterfly whose five inputs are all
+(-2^b, -2^b) reaches that bound. A clipped record mantissa needs a transform
+exponent above 57, and a correlation with a nonzero output ends at most at
+33 + 3 + 20. A correlation whose first pass writes only zeros, as for an
+all-zero block, can end held at -128, and the transform does not flag it.
+One whose first pass writes a nonzero value stays within 20 of src_exp + 3
+and is never held.
 
 One point of a build where it applies is reached only by the transform
 testbench: the 8-point pass with shift 0. Its shift is 4 + b - 19, where b is the
