@@ -63,8 +63,8 @@ follows the growth bounds of the transform specification never gives such a
 value. Its last pass is the radix-5 pass on digit 0, whose inputs are at most
 2^b in each part. Each output part is a sum of five such inputs turned by
 roots of unity, so it is at most 5 sqrt(2) x 2^b before the pass shift
-s = 3 + b - 19. After the shift it is at most 5 sqrt(2) x 2^16 = 463,411,
-which is 60,869 below the clip. The kernel's own error is far smaller. The
+s = 3 + b - 19. After the shift it is at most 5 sqrt(2) x 2^16 = 463,409.5,
+which is about 60,870 below the clip. The kernel's own error is far smaller. The
 intermediate rounding of the radix-5 kernel is at most 3 sqrt(2) x 2^-6 +
 2 x 2^-8 (about 0.074 LSB of the unshifted result), and
 ``transform_kernels`` checks every output at every shift code against that

@@ -815,7 +815,7 @@ One point of a build where it applies is reached only by the transform
 testbench: the 8-point pass with shift 0. Its shift is 4 + b - 19, where b is the
 bit length of the largest component that the radix-5 pass before it writes.
 That pass writes a component of at least 2^14.5 after its own shift, so b is
-at least 15 and the shift at least 0, or -15 for an all-zero input. Shift 0
+at least 15 and the shift at least 0, or -15 when the first pass writes only zeros. Shift 0
 needs every component that the pass writes to lie in -2^15 .. 2^15 - 1. The
 bit length of a negative component is taken from ``|x| - 1``, so -2^15 gives
 b = 15. The sparse correlation inputs of the top-level tests give a single
