@@ -189,7 +189,7 @@ def apply(row, tree, text=None):
     return True
 
 
-def table_digest(rows):
+def table_digest():
     digest = hashlib.sha256(TABLE.read_bytes())
     for name in COPIED:
         for path in sorted((REPO / name).rglob("*") if (REPO / name).is_dir()
@@ -206,7 +206,7 @@ def schema_tree(rows, work):
     tree = work / "schema"
     stamp = work / "schema.stamp"
     work.mkdir(parents=True, exist_ok=True)
-    digest = table_digest(rows)
+    digest = table_digest()
     with open(work / "schema.lock", "w") as lock:
         fcntl.flock(lock, fcntl.LOCK_EX)
         if stamp.exists() and tree.exists():
