@@ -115,6 +115,8 @@ on two cores: `make long` (the narrowband T = 64 speed run
 `top_speed_long`, the wideband T = 15 run `top_wb_t15` and the wideband
 sweep of 40 trials `top_wb_sweep`), and `make nb-sweep-200` and
 `make wb-sweep-200` (the narrowband and wideband detection sweeps).
+Every entry of these targets and of `make mutants` has run on the present
+RTL. `top_wb_sweep` fails as listed in Known issues, and the others pass.
 
 `dv/run_tests.py` runs as many entries at once as there are usable cores
 (`nproc`, or `JOBS=N`), in list order, so the longest entries are listed
@@ -888,8 +890,11 @@ Each line is a failing test, a missed target or a feature not yet built.
   99 % target to the first 40 wideband trials alone, where it allows no
   miss, and fails on the near-tie of PRN 46 of snapshot 2000 (a model gap of
   0.00028 dB against a resolution of 0.00063 dB rms). It runs in `make long`,
-  not in `make ci`. `make wb-sweep-200` measures the requirement over all
-  200 trials and passes.
+  not in `make ci`. On the present RTL it gives a peak-cell agreement of
+  97.50 % (39 of 40 trials) with that miss alone, and its 40 OK records
+  equal the exact detect reference (`top_wb_sweep` in `make long`).
+  `make wb-sweep-200` measures the requirement over all 200 trials and
+  passes.
 - The exact detect check of the top-level tests holds every OK record to the
   tie rule on the design's own correlation values, but a tie decides a
   record only where those values tie at the job's peak. `ties`, `wb_ties`
@@ -905,9 +910,6 @@ Each line is a failing test, a missed target or a feature not yet built.
   is in a job of one block, so none of them ties powers summed over several
   blocks. The detect testbench compares its tie jobs with its bit-exact
   reference.
-- The exact detect check has run in every top-level entry of `make ci` and
-  in `top_speed_long` and `top_wb_t15` of `make long`, `make nb-sweep-200`
-  and `make wb-sweep-200`, but not in `top_wb_sweep`.
 - The transform checker names a transform by matching its input with the
   case's code replicas and wiped blocks and takes every other transform for
   a correlation, whose input is not compared with the model. A code or data
@@ -946,9 +948,6 @@ Each line is a failing test, a missed target or a feature not yet built.
   taking the next line of the first order (the draw script now keeps the
   first order). The draw does not reproduce the
   transform rows 1 to 8 from the committed RTL (Mutation tests, section 3.3).
-- The entry `top_wb_sweep` of `make long` (a known failure, above) has not
-  been run on the present RTL. `make nb-sweep-200`, `make wb-sweep-200`,
-  `top_speed_long`, `top_wb_t15` and `make mutants` have run on it and pass.
 - The detect lane layout was stopped in detailed routing when it passed
   8 GB of memory, after meeting setup (+46.7 ps at WC) and hold after clock
   tree synthesis, so it has no routed result. The whole replica (38,391 cells),
