@@ -76,7 +76,10 @@ exponent fall of zero data, nonzero data near both bounds, zero and nonzero
 correlations in one cell, the store and detect ranges and the flag path for
 the second. They showed no functional fault. Table 2 keeps the faults they
 did show and the two faults that led to the changes. Case 23 came from the
-capture layout of case 18, read against the timing reports.
+capture layout of case 18, read against the timing reports. Cases 24 and 25
+came from a rerun of the capture's clock tree synthesis on the placement of
+that layout and from a search of the transform's pass model for the cover
+point that no test had hit.
 
 .. table:: Table 2. Findings on later changes
 
@@ -105,4 +108,11 @@ capture layout of case 18, read against the timing reports.
         tree, and OpenSTA applies the late value to every late clock at                 each corner. ``snap_req`` gets the budget of a register output.
         both corners. ``snap_req`` to ``snap_gnt`` fails setup by 41.6 ps
         and register outputs fail hold by up to 293.2 ps.
+   24   Capture clock tree with the present constraints. The tree clusters    low       The macros are clustered in their pairs for clock tree synthesis    CTS on the capture placement; ``make pnr``
+        the snapshot macros in fours across up to 333 um, so the macro                  (``syn/config.mk``). Setup and hold are met after the repair, with  on ``aq_capture_flat`` not yet run
+        clock spreads by 377 ps at BC, and the hold repair pays for it on               estimated parasitics, with 3,240 hold buffers instead of 3,812.
+        every write path into the macros (856 buffers).
+   25   The argument that the 8-point pass never shifts by 0 took the bit     low       None in the RTL. Impulses such as x[0] = (-262145, 0) reach the     ``transform_p8_shift``, ``cover_points``
+        length of -2^15 as 16. It is 15 (from ``|x| - 1``), so the point                point in the transform testbench, which ``cover_points`` now
+        ``cp_xf_p8_shift_zero`` can be reached.                                         counts at the build's own size.
    ===  ====================================================================  ========  ==================================================================  ==========================================
