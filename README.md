@@ -28,7 +28,7 @@ target that measured it.
 | Coverage | 98.8 % of lines, 98.8 % of branches, 88 of 96 cover points hit, 7 excluded and 1 not hit | entries `coverage` and `cover_points` of `make ci` |
 | Mutants | 30 of 30 killed | entries `mutants.1` to `mutants.4` and `mutants` of `make ci`, `make mutants` |
 | Synthesis at 600 MHz, before placement | +30.8 ps (narrowband) and +113.6 ps (wideband) worst setup slack | `make synth`, `make synth SYN_BUILD=wb` |
-| Layout at 600 MHz | with the present constraints the host, detect cell sum, detect merge, wideband two-point kernel and radix-5 Winograd core pass; with earlier constraints 7 more partitions passed, and the capture failed setup by 41.6 ps and hold by 293.2 ps after global routing; the detect lane, whole replica, sixteen-point kernel and the hierarchical transform, store and detect have no routed result (see Layout and Known issues) | `make pnr` |
+| Layout at 600 MHz | with the present constraints the host, detect cell sum, detect merge, detect lane (with its 56 macros), wideband two-point kernel and radix-5 Winograd core pass; with earlier constraints 7 more partitions passed, and the capture failed setup by 41.6 ps and hold by 293.2 ps after global routing; the whole replica, sixteen-point kernel and the hierarchical transform, store and detect have no routed result (see Layout and Known issues) | `make pnr` |
 | Gate level | reset from X passes on both netlists, `registers` and `basic` pass on the narrowband netlist, and `wb_registers` and `wb_basic` on the wideband netlist | `make gate-reset`, `make gate-top`, with `GATE_BUILD=wb` for the wideband netlist |
 
 ## Block diagram
@@ -488,7 +488,7 @@ Each partition, its reason and the state of its layout are listed below.
 | Transform two-point kernel | `aq_xf_p2` | the two twiddled radix-2 butterflies of the wideband 32-point pass | pass, present constraints |
 | Transform sixteen-point kernel | `aq_xf_p16` | the split-radix 16-point kernel of the wideband build | not run |
 | Store product lane | `aq_store_cmul`, `LEFT_MAX=16 AMOUNT_W=5` | one of five conjugate multipliers, with the parameters of the store | pass |
-| Detect lane | `aq_detect_lane` | one of five lanes, at full size with seven accumulator slots of 1,000 words | stopped in detailed routing (see below) |
+| Detect lane | `aq_detect_lane` | one of five lanes, at full size with seven accumulator slots of 1,000 words | passes, second run, alone on the machine (the first was stopped in detailed routing) |
 | Detect merge | `aq_detect_merge` | whole sub-module | pass, present constraints |
 | Detect result | `aq_detect_result` | whole sub-module | pass |
 | Detect top-K list | `aq_detect_topk` | one of five lists | pass |
@@ -649,24 +649,24 @@ with the present constraints, whose port budgets count from the median
 register pin (Port budgets of partitions) and whose hold repair aims 60 ps
 past zero. All are of the present RTL.
 
-| Figure | Host | Detect cell sum | Detect merge | Wideband two-point kernel | Radix-5 Winograd core |
-| --- | --- | --- | --- | --- | --- |
-| Top and parameters | `aq_host_flat`, `WIDEBAND=0` | `aq_detect_cell_sum` | `aq_detect_merge` | `aq_xf_p2` | `aq_xf_wino5` |
-| Result | pass | pass | pass | pass | pass |
-| Port reference pin, arrival late and early | 191.9 ps, 111.8 ps | 133.9 ps, 67.0 ps | 244.0 ps, 147.1 ps | 253.4 ps, 158.4 ps | 229.8 ps, 136.3 ps |
-| Hold buffers after clock tree synthesis | 1,992 | 511 | 2,960 | 4,677 | 3,306 |
-| Standard cells | 10,776 | 1,990 | 24,097 | 29,828 | 21,684 |
-| Macros | 0 | 0 | 0 | 0 | 0 |
-| Area, cells and macros | 1,386 um2 | 298 um2 | 3,292 um2 | 4,151 um2 | 3,120 um2 |
-| Die area | 3,424 um2 | 811 um2 | 7,794 um2 | 10,134 um2 | 7,671 um2 |
-| Setup at WC, worst and TNS | +62.1 ps, 0.0 ps | +595.3 ps, 0.0 ps | +332.4 ps, 0.0 ps | +525.1 ps, 0.0 ps | +257.0 ps, 0.0 ps |
-| Setup at BC, worst and TNS | +209.9 ps, 0.0 ps | +816.5 ps, 0.0 ps | +627.3 ps, 0.0 ps | +804.5 ps, 0.0 ps | +655.8 ps, 0.0 ps |
-| Hold at WC, worst and TNS | +71.8 ps, 0.0 ps | +70.3 ps, 0.0 ps | +68.4 ps, 0.0 ps | +83.6 ps, 0.0 ps | +75.0 ps, 0.0 ps |
-| Hold at BC, worst and TNS | +55.4 ps, 0.0 ps | +57.2 ps, 0.0 ps | +56.7 ps, 0.0 ps | +53.8 ps, 0.0 ps | +52.5 ps, 0.0 ps |
-| Routed nets | 11,230 of 11,230 | 2,128 of 2,128 | 26,014 of 26,014 | 29,843 of 29,843 | 21,743 of 21,743 |
-| Router DRC violations | 0 | 0 | 0 | 0 | 0 |
-| Ports with both delays | 951 (60 constant, 22 unconnected, 0 untimed) | 197 (0 constant, 0 unconnected, 0 untimed) | 2,282 (0 constant, 0 unconnected, 0 untimed) | 342 (0 constant, 0 unconnected, 0 untimed) | 470 (10 constant, 0 unconnected, 0 untimed) |
-| Run time and peak memory | 31 min, 4.4 GB, `PNR_CORES=6` | 8 min, 2.2 GB, `PNR_CORES=5` | 82 min, 8.6 GB, `PNR_CORES=6` | 65 min, 9.9 GB, `PNR_CORES=6` | 50 min, 7.4 GB, `PNR_CORES=4` |
+| Figure | Host | Detect cell sum | Detect merge | Wideband two-point kernel | Radix-5 Winograd core | Detect lane |
+| --- | --- | --- | --- | --- | --- | --- |
+| Top and parameters | `aq_host_flat`, `WIDEBAND=0` | `aq_detect_cell_sum` | `aq_detect_merge` | `aq_xf_p2` | `aq_xf_wino5` | `aq_detect_lane` |
+| Result | pass | pass | pass | pass | pass | pass |
+| Port reference pin, arrival late and early | 191.9 ps, 111.8 ps | 133.9 ps, 67.0 ps | 244.0 ps, 147.1 ps | 253.4 ps, 158.4 ps | 229.8 ps, 136.3 ps | 450.6 ps, 291.6 ps |
+| Hold buffers after clock tree synthesis | 1,992 | 511 | 2,960 | 4,677 | 3,306 | 2,564 |
+| Standard cells | 10,776 | 1,990 | 24,097 | 29,828 | 21,684 | 19,325 |
+| Macros | 0 | 0 | 0 | 0 | 0 | 56 |
+| Area, cells and macros | 1,386 um2 | 298 um2 | 3,292 um2 | 4,151 um2 | 3,120 um2 | 17,589 um2 |
+| Die area | 3,424 um2 | 811 um2 | 7,794 um2 | 10,134 um2 | 7,671 um2 | 44,045 um2 |
+| Setup at WC, worst and TNS | +62.1 ps, 0.0 ps | +595.3 ps, 0.0 ps | +332.4 ps, 0.0 ps | +525.1 ps, 0.0 ps | +257.0 ps, 0.0 ps | +25.8 ps, 0.0 ps |
+| Setup at BC, worst and TNS | +209.9 ps, 0.0 ps | +816.5 ps, 0.0 ps | +627.3 ps, 0.0 ps | +804.5 ps, 0.0 ps | +655.8 ps, 0.0 ps | +530.1 ps, 0.0 ps |
+| Hold at WC, worst and TNS | +71.8 ps, 0.0 ps | +70.3 ps, 0.0 ps | +68.4 ps, 0.0 ps | +83.6 ps, 0.0 ps | +75.0 ps, 0.0 ps | +71.3 ps, 0.0 ps |
+| Hold at BC, worst and TNS | +55.4 ps, 0.0 ps | +57.2 ps, 0.0 ps | +56.7 ps, 0.0 ps | +53.8 ps, 0.0 ps | +52.5 ps, 0.0 ps | +37.8 ps, 0.0 ps |
+| Routed nets | 11,230 of 11,230 | 2,128 of 2,128 | 26,014 of 26,014 | 29,843 of 29,843 | 21,743 of 21,743 | 21,004 of 21,004 |
+| Router DRC violations | 0 | 0 | 0 | 0 | 0 | 0 |
+| Ports with both delays | 951 (60 constant, 22 unconnected, 0 untimed) | 197 (0 constant, 0 unconnected, 0 untimed) | 2,282 (0 constant, 0 unconnected, 0 untimed) | 342 (0 constant, 0 unconnected, 0 untimed) | 470 (10 constant, 0 unconnected, 0 untimed) | 117 (0 constant, 0 unconnected, 0 untimed) |
+| Run time and peak memory | 31 min, 4.4 GB, `PNR_CORES=6` | 8 min, 2.2 GB, `PNR_CORES=5` | 82 min, 8.6 GB, `PNR_CORES=6` | 65 min, 9.9 GB, `PNR_CORES=6` | 50 min, 7.4 GB, `PNR_CORES=4` | 74 min, 12.9 GB, `PNR_CORES=4` |
 
 The hold buffers are most of the growth over the cell counts of synthesis.
 Every port is now held for 50 ps plus the 60 ps margin against a clock that
@@ -867,8 +867,10 @@ move with the registers that face the ports.
 
 The detect lane met setup and hold after clock tree synthesis, with no
 global routing overflow, but its router grew past the memory allowed for
-the run and was stopped, so it has not been checked after routing. The whole
-replica and the whole store have not been run.
+the run and was stopped. Its second run, with the present constraints and
+alone on the machine, passes (first table of Results). Its router reached
+12.9 GB, and its worst setup path at WC has +25.8 ps. The whole replica
+and the whole store have not been run.
 
 ## Known issues
 
@@ -948,13 +950,11 @@ Each line is a failing test, a missed target or a feature not yet built.
   taking the next line of the first order (the draw script now keeps the
   first order). The draw does not reproduce the
   transform rows 1 to 8 from the committed RTL (Mutation tests, section 3.3).
-- The detect lane layout was stopped in detailed routing when it passed
-  8 GB of memory, after meeting setup (+46.7 ps at WC) and hold after clock
-  tree synthesis, so it has no routed result. The whole replica (38,391 cells),
+- The whole replica (38,391 cells),
   the whole store (53,033 cells at 800 points) and the wideband sixteen-point
   kernel have not been laid out. Of the partitions that passed before the
   present constraints, only the host and the cell sum have been run with
-  them, and the sequencer, detect result, top-K list, twiddle multiplier,
+  them so far, and the sequencer, detect result, top-K list, twiddle multiplier,
   eight-point kernel, carrier lane and store product lane have not.
 - The kernel multipliers of the transform span three pipeline stages, and a
   twiddle multiply adds two more, where the requirement has every
