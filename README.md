@@ -984,8 +984,8 @@ Each line is a failing test, a missed target or a feature not yet built.
   the capture's 40 macros. On the detect top it used more than the one core
   that the flow was given. The transform top has 53,307 cells, more than the
   50,000 that other partitions were kept to. The detect lane as a block
-  routes on M2 to M5 only, while its flat layout on M2 to M7 already passed
-  8 GB in detailed routing. A store product lane as a block has about 3,600
+  routes on M2 to M5 only, while its flat layout on M2 to M7 took 12.9 GB
+  and 74 minutes, most of it in detailed routing. A store product lane as a block has about 3,600
   cells more than in the flat store.
 - At gate level only `registers` and `basic` have run on the narrowband
   netlist, and `wb_registers` and `wb_basic` on the wideband netlist. A model
