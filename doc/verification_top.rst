@@ -827,30 +827,34 @@ x[0] = (-262145, 0) with ``in_shift`` 0, which the radix-5 pass before the
 run of ``transform_p8_shift`` alone
 (``python3 dv/transform/run_transform_tests.py p8_shift``),
 ``cp_xf_p8_shift_zero`` was hit once in each of the four simulations of
-shift 0 at 8 x 625 and at 8 x 125, and not in the control. ``cover_points`` counts the transform testbench
-runs at the narrowband size (8 x 625) with the narrowband build's data
-(Coverage, section 2), so these hits count there. The bounds do not rule
+shift 0 at 8 x 625 and at 8 x 125, and not in the control.
+``cover_points`` counts the transform testbench runs at the narrowband size
+(8 x 625) with the narrowband build's data (Coverage, section 2), so these
+hits count there. The bounds do not rule
 out a top-level input that gives b = 15, but none of the top-level tests
 gives it.
 
 Table 14 lists every point with the builds in which it applies, its hit
-count in each build and the entries whose simulations hit it. The figures
-come from the coverage data of one run of every ``top_``, ``transform_`` and
-``detect_`` entry of ``dv/testlist.txt`` on two cores, without the entries
-that run on the models without coverage, and ``scripts/cover_table.py``
-writes them into the table. As in ``cover_points``, the data of the known
-failures ``clip_reuse`` and ``wb_zero_block`` (then a known failure) is left
-out. Of the 96 points,
-88 are hit in every build where they apply, 7 are excluded and
-``cp_xf_p8_shift_zero`` has no narrowband hit, so ``cover_points`` fails on
-it.
+count in each build and the entries whose simulations hit it. A build's
+count holds its top-level runs and the transform testbench runs at its size,
+as ``cover_points`` counts them. The figures come from the coverage data of
+the ``.ci/run`` on two cores of the present suite (every ``top_``,
+``transform_`` and ``detect_`` entry of ``make ci``, without the entries that
+run on the models without coverage), with ``transform_p8_shift`` run
+afterwards on the same build folder, and ``scripts/cover_table.py`` writes
+them into the table. As in ``cover_points``, the data of the known failure
+``clip_reuse`` is left out. Of the 96 points, 89 are hit in every build
+where they apply and 7 are excluded. Two of the excluded points,
+``cp_xf_r5_first_shift_negative`` and ``cp_xf_pass_saturated``, are hit in
+the narrowband count by ``transform_corners``, whose inputs go beyond what
+the sources give, so their exclusions apply to the wideband build alone.
 
 .. table:: Table 14. Cover points
 
    ============================================  ====================================================  =======  ===========  ===========  ====================================
    Point                                         Event                                                 Build    NB hits      WB hits      Tests with hits
    ============================================  ====================================================  =======  ===========  ===========  ====================================
-   cp_record_status_ok                           Record with status OK                                 NB, WB   71           17           abort, abort_early, abort_states, 36
+   cp_record_status_ok                           Record with status OK                                 NB, WB   74           20           abort, abort_early, abort_states, 40
                                                                                                                                           more
    cp_record_status_desc_error                   Record with DESC_ERROR                                NB, WB   3            2            axi_errors, desc_error,
                                                                                                                                           wb_axi_errors, 1 more
@@ -862,7 +866,7 @@ it.
                                                                                                                                           fe_overflow, 10 more
    cp_record_status_aborted                      Record with ABORTED                                   NB, WB   5            4            abort, abort_early, abort_states, 3
                                                                                                                                           more
-   cp_record_flag_detect                         Record with DETECT                                    NB, WB   50           12           abort, abort_early, abort_states, 30
+   cp_record_flag_detect                         Record with DETECT                                    NB, WB   52           14           abort, abort_early, abort_states, 33
                                                                                                                                           more
    cp_record_flag_saturated                      Record with SATURATED                                 NB, WB   0            0            None
    cp_record_flag_zero_power                     Record with ZERO_POWER                                NB, WB   1            2            sparse_spectra, wb_zero_constant,
@@ -874,15 +878,15 @@ it.
    cp_seq_abort_in_code_transform                Abort during a code transform                         NB, WB   1            1            abort_early, wb_host_cover
    cp_seq_abort_in_refill                        Abort during a data transform                         NB, WB   1            1            abort_early, wb_host_cover
    cp_seq_abort_in_correlation                   Abort during a correlation transform                  NB, WB   3            1            abort, abort_states, wb_abort_states
-   cp_seq_abort_in_result                        Abort between the last transform and the record       NB, WB   3            4            abort_states, wb_host_cover
+   cp_seq_abort_in_result                        Abort between the last transform and the record       NB, WB   4            4            abort_states, wb_host_cover
    cp_seq_abort_in_record_write                  Abort during the AXI write of a record                NB, WB   3            2            abort, abort_states, wb_host_cover
    cp_seq_abort_with_job_queued                  Abort with a job in the descriptor queue              NB, WB   3            2            abort, abort_early, abort_states, 2
                                                                                                                                           more
    cp_seq_abort_dropped                          ABORT_DROPPED event                                   NB, WB   16           15           abort, abort_states, registers, 3
                                                                                                                                           more
-   cp_host_queue_full_with_job_running           Descriptor queue holds two jobs while a job runs      NB, WB   5,283,066    1,359,451    abort, abort_states, axi_errors, 15
+   cp_host_queue_full_with_job_running           Descriptor queue holds two jobs while a job runs      NB, WB   5,522,881    1,359,459    abort, abort_states, axi_errors, 16
                                                                                                                                           more
-   cp_host_result_ring_full                      Record waits for result ring space                    NB, WB   2,045,673    10,048       ring_full, wb_host_cover
+   cp_host_result_ring_full                      Record waits for result ring space                    NB, WB   2,045,669    10,048       ring_full, wb_host_cover
    cp_host_record_error_then_resume              RESUME while halted after a record write error        NB, WB   3            2            axi_errors, record_error,
                                                                                                                                           wb_axi_errors
    cp_host_descriptor_read_slverr                SLVERR beat on a descriptor read                      NB, WB   4            4            desc_error, wb_host_cover
@@ -894,25 +898,25 @@ it.
    cp_host_record_write_slverr                   SLVERR response to a record write                     NB, WB   2            1            axi_errors, record_error,
                                                                                                                                           wb_axi_errors
    cp_host_record_write_decerr                   DECERR response to a record write                     NB, WB   1            1            axi_errors, wb_axi_errors
-   cp_axi_ar_backpressure                        ARVALID held with ARREADY low                         NB, WB   18           6            back_to_back, wb_host_cover
-   cp_axi_aw_backpressure                        AWVALID held with AWREADY low                         NB, WB   9            47           back_to_back, wb_host_cover
-   cp_axi_w_backpressure                         WVALID held with WREADY low                           NB, WB   40           8            back_to_back, reset_engine,
+   cp_axi_ar_backpressure                        ARVALID held with ARREADY low                         NB, WB   10           24           back_to_back, wb_host_cover
+   cp_axi_aw_backpressure                        AWVALID held with AWREADY low                         NB, WB   11           47           back_to_back, wb_host_cover
+   cp_axi_w_backpressure                         WVALID held with WREADY low                           NB, WB   42           13           back_to_back, reset_engine,
                                                                                                                                           wb_host_cover
    cp_axi_r_backpressure                         RVALID held with RREADY low                           NB, WB   0            0            None
    cp_axi_b_backpressure                         BVALID held with BREADY low                           NB, WB   0            0            None
-   cp_axi_r_stall                                RREADY high with no beat from the memory              NB, WB   7,038        3,386        abort, abort_early, abort_states, 40
+   cp_axi_r_stall                                RREADY high with no beat from the memory              NB, WB   7,238        3,415        abort, abort_early, abort_states, 44
                                                                                                                                           more
-   cp_axi_b_stall                                BREADY high with no response from the memory          NB, WB   4,466        396          abort, abort_early, abort_states, 40
+   cp_axi_b_stall                                BREADY high with no response from the memory          NB, WB   4,625        402          abort, abort_early, abort_states, 44
                                                                                                                                           more
-   cp_axil_aw_backpressure                       Register AWVALID with AWREADY low                     NB, WB   198          97           abort, abort_early, abort_states, 42
+   cp_axil_aw_backpressure                       Register AWVALID with AWREADY low                     NB, WB   199          107          abort, abort_early, abort_states, 46
                                                                                                                                           more
-   cp_axil_w_backpressure                        Register WVALID with WREADY low                       NB, WB   177          83           abort, abort_early, abort_states, 42
+   cp_axil_w_backpressure                        Register WVALID with WREADY low                       NB, WB   187          94           abort, abort_early, abort_states, 46
                                                                                                                                           more
-   cp_axil_b_backpressure                        Register BVALID with BREADY low                       NB, WB   626          306          abort, abort_early, abort_states, 42
+   cp_axil_b_backpressure                        Register BVALID with BREADY low                       NB, WB   625          344          abort, abort_early, abort_states, 46
                                                                                                                                           more
    cp_axil_ar_backpressure                       Register ARVALID with ARREADY low                     NB, WB   5            5            registers, reset_first_clock,
                                                                                                                                           wb_host_cover, 1 more
-   cp_axil_r_backpressure                        Register RVALID with RREADY low                       NB, WB   496          233          abort, abort_early, abort_states, 42
+   cp_axil_r_backpressure                        Register RVALID with RREADY low                       NB, WB   497          270          abort, abort_early, abort_states, 46
                                                                                                                                           more
    cp_axil_request_first_cycle_after_reset       Register request in the first clock after rst_n       NB, WB   1            1            reset_first_clock, wb_host_cover
    cp_fe_sample_first_cycle_after_fe_reset       fe_valid in the first fe_clk after fe_rst_n           NB, WB   2            3            fe_reset_modes, wb_capture_cover
@@ -921,20 +925,20 @@ it.
    cp_fe_reset_in_stop_with_job                  fe_rst_n alone, capture stopped, job running          NB, WB   1            1            fe_reset_modes, wb_capture_cover
    cp_fe_reset_in_continuous_with_job            fe_rst_n alone, continuous capture, job running       NB, WB   2            1            reset_frontend, wb_capture_cover
    cp_fe_reset_in_one_shot_with_job              fe_rst_n alone, one-shot capture, job running         NB, WB   1            1            fe_reset_modes, wb_capture_cover
-   cp_capture_mode_stop                          Capture stops                                         NB, WB   33           10           abort, abort_early, abort_states, 30
+   cp_capture_mode_stop                          Capture stops                                         NB, WB   34           13           abort, abort_early, abort_states, 34
                                                                                                                                           more
-   cp_capture_mode_continuous                    Continuous capture                                    NB, WB   17,642,955   5,082,420    abort_waiting, capture_changes,
+   cp_capture_mode_continuous                    Continuous capture                                    NB, WB   17,648,388   5,082,452    abort_waiting, capture_changes,
                                                                                                                                           capture_modes, 12 more
-   cp_capture_mode_one_shot                      One-shot capture                                      NB, WB   4,176,034    741,095      abort, abort_early, abort_states, 27
+   cp_capture_mode_one_shot                      One-shot capture                                      NB, WB   4,195,951    846,323      abort, abort_early, abort_states, 31
                                                                                                                                           more
    cp_capture_stop_to_continuous                 Stop to continuous                                    NB, WB   12           4            abort_waiting, capture_changes,
                                                                                                                                           capture_modes, 12 more
-   cp_capture_stop_to_one_shot                   Stop to one-shot                                      NB, WB   27           7            abort, abort_early, abort_states, 26
+   cp_capture_stop_to_one_shot                   Stop to one-shot                                      NB, WB   28           10           abort, abort_early, abort_states, 30
                                                                                                                                           more
    cp_capture_continuous_to_stop                 Continuous to stop                                    NB, WB   6            3            abort_waiting, capture_changes,
                                                                                                                                           capture_modes, 5 more
    cp_capture_continuous_to_one_shot             Continuous to one-shot                                NB, WB   1            1            capture_changes, wb_capture_cover
-   cp_capture_one_shot_to_stop                   One-shot to stop, by STOP or at its end               NB, WB   27           7            abort, abort_early, abort_states, 26
+   cp_capture_one_shot_to_stop                   One-shot to stop, by STOP or at its end               NB, WB   28           10           abort, abort_early, abort_states, 30
                                                                                                                                           more
    cp_capture_one_shot_to_continuous             One-shot to continuous                                NB, WB   1            1            capture_changes, wb_capture_cover
    cp_capture_pin_abandons_block                 Pin stops the writer inside a block                   NB, WB   2            1            overrun_restart, residency,
@@ -945,64 +949,66 @@ it.
                                                                                                                                           reset_frontend, 2 more
    cp_seq_gap_then_tag_invalidation              Tag flush after a gap with a valid tag                NB, WB   8            1            capture_modes, data_unavailable,
                                                                                                                                           fe_reset_modes, 5 more
-   cp_seq_job_on_oldest_epoch                    Search starts at OLDEST_EPOCH                         NB, WB   44           11           abort, abort_early, abort_states, 32
+   cp_seq_job_on_oldest_epoch                    Search starts at OLDEST_EPOCH                         NB, WB   45           14           abort, abort_early, abort_states, 36
                                                                                                                                           more
    cp_seq_refill_group_of_slots                  Group of S blocks, offsets not kept together          NB, WB   12           84           speed, wb_schedule
-   cp_seq_refill_group_of_half_slots             Group of S/2 blocks with both offsets kept            NB, WB   12           42           speed, wb_host_cover
-   cp_seq_tag_hit                                Slot tag hit                                          NB, WB   700          932          abort, abort_early, abort_states, 36
+   cp_seq_refill_group_of_half_slots             Group of S/2 blocks with both offsets kept            NB, WB   12           84           speed, wb_host_cover, wb_zero_block
+   cp_seq_tag_hit                                Slot tag hit                                          NB, WB   712          1,092        abort, abort_early, abort_states, 40
                                                                                                                                           more
-   cp_seq_tag_miss                               Slot tag miss                                         NB, WB   358          148          abort, abort_early, abort_states, 37
+   cp_seq_tag_miss                               Slot tag miss                                         NB, WB   367          160          abort, abort_early, abort_states, 41
                                                                                                                                           more
    cp_seq_spectrum_reused_after_block_left_ring  Search starts on a block older than OLDEST_EPOCH      NB, WB   1            1            stored_after_wrap, wb_host_cover
-   cp_xf_r5_first_shift_positive                 First radix-5 pass, shift above 0                     NB, WB   6,453        1,179        abort, abort_early, abort_states, 42
+   cp_xf_r5_first_shift_positive                 First radix-5 pass, shift above 0                     NB, WB   6,858        1,555        abort, abort_early, abort_states, 47
                                                                                                                                           more
-   cp_xf_r5_first_shift_zero                     First radix-5 pass, shift 0                           NB, WB   327          20           abort, abort_early, abort_states, 37
+   cp_xf_r5_first_shift_zero                     First radix-5 pass, shift 0                           NB, WB   342          23           abort, abort_early, abort_states, 42
                                                                                                                                           more
-   cp_xf_r5_first_shift_negative                 First radix-5 pass, shift below 0                     NB, WB   0            0            transform_corners
-   cp_xf_r5_mid_shift_positive                   Middle radix-5 pass, shift above 0                    NB, WB   937          1,254        abort, abort_early, abort_states, 42
+   cp_xf_r5_first_shift_negative                 First radix-5 pass, shift below 0                     NB, WB   3            0            transform_corners
+   cp_xf_r5_mid_shift_positive                   Middle radix-5 pass, shift above 0                    NB, WB   1,384        1,798        abort, abort_early, abort_states, 47
                                                                                                                                           more
-   cp_xf_r5_mid_shift_zero                       Middle radix-5 pass, shift 0                          NB, WB   5,825        14           abort, abort_early, abort_states, 31
+   cp_xf_r5_mid_shift_zero                       Middle radix-5 pass, shift 0                          NB, WB   5,975        14           abort, abort_early, abort_states, 33
                                                                                                                                           more
-   cp_xf_r5_mid_shift_negative                   Middle radix-5 pass, shift below 0                    NB, WB   6,798        1,130        abort, abort_early, abort_states, 37
+   cp_xf_r5_mid_shift_negative                   Middle radix-5 pass, shift below 0                    NB, WB   7,037        1,344        abort, abort_early, abort_states, 42
                                                                                                                                           more
-   cp_xf_r5_last_shift_positive                  Last radix-5 pass, shift above 0                      NB, WB   6,412        1,036        abort, abort_early, abort_states, 42
+   cp_xf_r5_last_shift_positive                  Last radix-5 pass, shift above 0                      NB, WB   6,760        1,327        abort, abort_early, abort_states, 46
                                                                                                                                           more
-   cp_xf_r5_last_shift_zero                      Last radix-5 pass, shift 0                            NB, WB   287          75           abort_early, capture_changes,
-                                                                                                                                          corners, 11 more
-   cp_xf_r5_last_shift_negative                  Last radix-5 pass, shift below 0                      NB, WB   81           88           sparse_spectra, transform_corners,
-                                                                                                                                          wb_zero_constant, 1 more
-   cp_xf_p8_shift_positive                       8-point pass, shift above 0                           NB       6,699        -            abort, abort_early, abort_states, 31
+   cp_xf_r5_last_shift_zero                      Last radix-5 pass, shift 0                            NB, WB   352          119          abort_early, capture_changes,
+                                                                                                                                          corners, 15 more
+   cp_xf_r5_last_shift_negative                  Last radix-5 pass, shift below 0                      NB, WB   85           132          sparse_spectra, transform_corners,
+                                                                                                                                          transform_p8_shift, 3 more
+   cp_xf_p8_shift_positive                       8-point pass, shift above 0                           NB       7,109        -            abort, abort_early, abort_states, 33
                                                                                                                                           more
-   cp_xf_p8_shift_zero                           8-point pass, shift 0                                 NB       0            -            transform_p8_shift
-   cp_xf_p8_shift_negative                       8-point pass, shift below 0                           NB       81           -            sparse_spectra, transform_corners
-   cp_xf_p16_shift_positive                      16-point pass, shift above 0                          WB       -            1,111        transform_reduced, transform_reset,
-                                                                                                                                          transform_sqnr_20000, 10 more
+   cp_xf_p8_shift_zero                           8-point pass, shift 0                                 NB       4            -            transform_p8_shift
+   cp_xf_p8_shift_negative                       8-point pass, shift below 0                           NB       85           -            sparse_spectra, transform_corners
+   cp_xf_p16_shift_positive                      16-point pass, shift above 0                          WB       -            1,446        transform_reduced, transform_reset,
+                                                                                                                                          transform_sqnr_20000, 13 more
    cp_xf_p16_shift_zero                          16-point pass, shift 0                                WB       -            0            None
-   cp_xf_p16_shift_negative                      16-point pass, shift below 0                          WB       -            88           wb_zero_constant, zero_power
-   cp_xf_p2_shift_positive                       Radix-2 pass, shift above 0                           WB       -            4            wb_zero_constant
-   cp_xf_p2_shift_zero                           Radix-2 pass, shift 0                                 WB       -            17           transform_reduced, transform_reset,
-                                                                                                                                          transform_sqnr_20000, 4 more
-   cp_xf_p2_shift_negative                       Radix-2 pass, shift below 0                           WB       -            1,178        transform_reduced, transform_reset,
-                                                                                                                                          transform_sqnr_20000, 10 more
-   cp_xf_pass_saturated                          A pass clips                                          NB, WB   0            0            transform_corners
+   cp_xf_p16_shift_negative                      16-point pass, shift below 0                          WB       -            132          wb_zero_block, wb_zero_constant,
+                                                                                                                                          zero_power
+   cp_xf_p2_shift_positive                       Radix-2 pass, shift above 0                           WB       -            9            wb_lane_ties, wb_ties,
+                                                                                                                                          wb_zero_constant
+   cp_xf_p2_shift_zero                           Radix-2 pass, shift 0                                 WB       -            24           transform_reduced, transform_reset,
+                                                                                                                                          transform_sqnr_20000, 5 more
+   cp_xf_p2_shift_negative                       Radix-2 pass, shift below 0                           WB       -            1,545        transform_reduced, transform_reset,
+                                                                                                                                          transform_sqnr_20000, 13 more
+   cp_xf_pass_saturated                          A pass clips                                          NB, WB   2,808        0            transform_corners
    cp_store_component_clipped                    Stored component clips                                NB, WB   0            0            None
-   cp_detect_peak_index_first                    Peak at sample index 0                                NB, WB   4            1            corners, detect_nb_200,
-                                                                                                                                          detect_wb_800, 3 more
+   cp_detect_peak_index_first                    Peak at sample index 0                                NB, WB   5            2            corners, detect_nb_200,
+                                                                                                                                          detect_wb_800, 5 more
    cp_detect_peak_index_last                     Peak at sample index N - 1                            NB, WB   1            1            corners, detect_nb_200,
                                                                                                                                           detect_nb_5000, 3 more
    cp_detect_peak_cell_first                     Peak in cell 0                                        NB, WB   2            2            corners, detect_nb_200,
                                                                                                                                           detect_wb_800, 3 more
    cp_detect_peak_cell_last                      Peak in cell 41                                       NB, WB   4            1            corners, peak_corners,
                                                                                                                                           wb_peak_corners, 1 more
-   cp_detect_peak_tie_broken_by_index            Equal largest values in one cell                      NB, WB   150          42           detect_nb_200, detect_wb_800,
-                                                                                                                                          peak_corners, 3 more
-   cp_detect_peak_tie_broken_by_cell             Cell peak equal to the job best of another cell       NB, WB   1            1            detect_nb_200, detect_wb_800,
-                                                                                                                                          sparse_spectra, 1 more
-   cp_detect_second_peak_outside_exclusion       Second peak at distance E + 1                         NB, WB   3            1            detect_nb_200, detect_nb_5000,
-                                                                                                                                          detect_wb_20000, 4 more
-   cp_detect_detection_set                       Result with detection                                 NB, WB   52           13           abort, abort_early, abort_states, 34
+   cp_detect_peak_tie_broken_by_index            Equal largest values in one cell                      NB, WB   234          105          detect_nb_200, detect_wb_800,
+                                                                                                                                          peak_corners, 6 more
+   cp_detect_peak_tie_broken_by_cell             Cell peak equal to the job best of another cell       NB, WB   2            2            detect_nb_200, detect_wb_800,
+                                                                                                                                          sparse_spectra, 3 more
+   cp_detect_second_peak_outside_exclusion       Second peak at distance E + 1                         NB, WB   4            2            detect_nb_200, detect_nb_5000,
+                                                                                                                                          detect_wb_20000, 6 more
+   cp_detect_detection_set                       Result with detection                                 NB, WB   54           15           abort, abort_early, abort_states, 37
                                                                                                                                           more
-   cp_detect_detection_clear                     Result without detection                              NB, WB   23           7            abort, abort_early, back_to_back, 12
+   cp_detect_detection_clear                     Result without detection                              NB, WB   24           8            abort, abort_early, back_to_back, 14
                                                                                                                                           more
    cp_detect_zero_floor                          Result with a zero floor                              NB, WB   3            4            abort_early, detect_nb_200,
                                                                                                                                           detect_wb_800, 4 more

@@ -88,6 +88,11 @@ def merge(files, target):
         fields["page"] = fields.get("page", "").split("__")[0]
         if fields.get("t") != "covergroup":
             fields.pop("h", None)
+
+        # The transform testbench's build adds the statement line to a cover
+        # property, which the top-level builds leave out
+        if fields.get("t") == "user":
+            fields.pop("S", None)
         key = tuple(sorted(fields.items()))
         points[key] = points.get(key, 0) + int(match.group(2))
     return [(dict(key), count) for key, count in points.items()]

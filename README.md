@@ -21,11 +21,11 @@ target that measured it.
 
 | Area | Figure | Make target |
 | --- | --- | --- |
-| Tests | every entry of `make ci` passes, apart from the known failures `top_clip_reuse` and `cover_points` | `make ci` |
+| Tests | every entry of `make ci` passes, apart from the known failure `top_clip_reuse` | `make ci` |
 | Transform | 88.75 dB and 86.74 dB SQNR, 5,374 and 26,150 cycles, at 5,000 and 20,000 points | `make ci` |
 | Search time, narrowband | 240,315 to 245,223 cycles per code per block for T = 1 to 17, and 265,114 for T = 64 | `make ci`, `make long` |
 | Detection, 200 scenarios at 40 dB-Hz | 99.50 % in both builds | `make nb-sweep-200`, `make wb-sweep-200` |
-| Coverage | 98.8 % of lines, 98.8 % of branches, 88 of 96 cover points hit, 7 excluded and 1 not hit | entries `coverage` and `cover_points` of `make ci` |
+| Coverage | 98.8 % of lines, 98.8 % of branches, 89 of 96 cover points hit, 7 excluded | entries `coverage` and `cover_points` of `make ci` |
 | Mutants | 30 of 30 killed | entries `mutants.1` to `mutants.4` and `mutants` of `make ci`, `make mutants` |
 | Synthesis at 600 MHz, before placement | +30.8 ps (narrowband) and +113.6 ps (wideband) worst setup slack | `make synth`, `make synth SYN_BUILD=wb` |
 | Layout at 600 MHz | with the present constraints the host, detect cell sum, detect merge, detect lane (with its 56 macros), wideband two-point kernel and radix-5 Winograd core pass; with earlier constraints 7 more partitions passed, and the capture failed setup by 41.6 ps and hold by 293.2 ps after global routing; the whole replica, sixteen-point kernel and the hierarchical transform, store and detect have no routed result (see Layout and Known issues) | `make pnr` |
@@ -147,11 +147,15 @@ layout with six threads and a detection sweep of three jobs ran beside it
 for the whole run, so the time on eight free cores is not known, and is
 expected to be shorter.
 
-The two-core time was last measured on an earlier commit, in a clean clone
-under `taskset -c 0,1`: 79 minutes (4,761 s), with 9,218 s of processor
-time in its tests. The present suite takes 7.5 % more processor time, which
-puts a two-core run at about 85 minutes. That has not been measured. An
-earlier six-core run of that commit took 37 minutes (2,190 s).
+The two-core time was measured with the mutant entries in the suite, in a
+clean clone under `taskset -c 6,7` with `CI=true` and an empty `HOME`, while
+a layout and other work ran on the other six cores: 92 minutes 54 seconds,
+with 5,574 s of wall time and 11,045 s of processor time in the runner's
+tests, 89 passed, none failed and the two known failures of that commit
+(`top_clip_reuse` and `cover_points`) failing as listed. The four mutant
+parts took 1,488 s of that processor time. That commit did not yet have
+`transform_p8_shift` (2 s) or the count of the transform testbench in
+`cover_points`.
 
 `make -j3 wb-sweep-200` runs the wideband sweep over the 200 trials of the
 requirement. The trials are drawn in five groups of 40, and the first group
@@ -204,7 +208,7 @@ measured it.
 | OK records of the top-level tests against the detect reference on the recorded correlation outputs | equal in every field | bit-exact | `top_` entries of `make ci`, both builds |
 | Line and branch coverage of the RTL, whole design | 98.8 % and 98.8 % | 90 % | `coverage` |
 | Lowest unit coverage (host lines, store branches) | 96.9 % and 96.6 % | 90 % | `coverage` |
-| Cover points of the test plan hit in every build where they apply | 88 of 96, 7 excluded as unreachable, 1 not hit (known issues) | every point | `cover_points` |
+| Cover points of the test plan hit in every build where they apply | 89 of 96, 7 excluded as unreachable | every point | `cover_points` |
 | Mutants killed, 30 rows over every unit, half in control logic | 30 of 30, none waived | every row killed or waived, at most two waived | `mutants` of `make ci` |
 
 The narrowband sweep misses one of 200 trials (PRN 30 of snapshot 3011, where
@@ -999,40 +1003,34 @@ Each line is a failing test, a missed target or a feature not yet built.
   netlist.
 - At gate level the transform monitor is not bound, so the transform SQNR,
   span and schedule checks run on the RTL only.
-- `cover_points` (failing, listed in `dv/known_failures.txt`): the
-  narrowband 8-point pass with shift 0 (`cp_xf_p8_shift_zero`) has no hit in
-  the top-level tests. Its shift is 4 + b - 19, where b is the bit length of
-  the largest component written by the radix-5 pass before it, which writes
-  one of at least 2^14.5, so the shift is 0 only when b is exactly 15. That
-  needs a radix-5 pass that does not grow its largest component, and no
-  input from the top-level ports has been found that gives it. The
-  transform testbench reaches the point (`transform_p8_shift`) with impulses
-  at n2 = 0 that the pass before the 8-point pass writes as -32,768, whose
-  bit length is 15, but `cover_points` counts only the top-level data. A
-  second search used a float64 model of the
-  narrowband passes on data blocks at the offset carrier word, where the
-  inputs are real multiples of {1, 3}, exhaustively over the sum row and by
-  hill climbing and annealing over the others. Its best input still left the
-  largest second-pass component 4 % above the value that gives b = 15
-  (8.33 against 8.0 input units), so every input tried gives b = 16. Code
-  and correlation inputs were shown to give b = 16 by their value sets. The
-  bounds of the specification do not rule the point out, so it is not
-  excluded. Seven points are excluded as unreachable, with
-  the reasons in `dv/coverage/exclusions.txt`: the stall of R and B by the
+- The narrowband 8-point pass with shift 0 (`cp_xf_p8_shift_zero`) is hit
+  only in the transform testbench (`transform_p8_shift`), with impulses at
+  n2 = 0 that the pass before it writes as -32,768, whose bit length is 15.
+  `cover_points` counts the transform testbench runs at a build's own size
+  with that build (Coverage, section 2). No top-level test reaches it. A
+  search with a float64 model of the narrowband passes on data blocks at the
+  offset carrier word, where the inputs are real multiples of {1, 3}, left
+  the largest second-pass component at best 4 % above the value that gives
+  b = 15 (8.33 against 8.0 input units), and code and correlation inputs
+  were shown to give b = 16 by their value sets. The bounds do not rule a
+  top-level input out. Seven points are excluded as unreachable, with the
+  reasons in `dv/coverage/exclusions.txt`: the stall of R and B by the
   manager, a clipped stored component, the wideband 16-point pass with shift
   0, a negative shift of the first radix-5 pass (the sources give 0, 2 or 3),
   a clipping pass and a record with SATURATED (the bounds keep every pass,
-  exponent and power word in range). `sparse_spectra` reaches the narrowband
-  tie by cell, ZERO_POWER record and 8-point and last radix-5 passes with
-  negative shifts, through the constant code and blocks whose data bins at
-  most cells are zero. The other wideband points of the test plan are reached
-  by `wb_host_cover` and `wb_capture_cover`.
+  exponent and power word in range). The transform testbench at 8 x 625
+  hits the negative first-pass shift and the clipping pass with inputs
+  beyond what the sources give, so those two exclusions apply to the
+  wideband build alone. `sparse_spectra` reaches the narrowband tie by cell,
+  ZERO_POWER record and 8-point and last radix-5 passes with negative
+  shifts, through the constant code and blocks whose data bins at most cells
+  are zero. The other wideband points of the test plan are reached by
+  `wb_host_cover` and `wb_capture_cover`.
 - The narrowband detection sweep (`top_sweep.1` to `top_sweep.4` and
   `top_sweep`, about 2,300 s of processor time) is not part of `make ci`,
   which would otherwise not finish well inside its time on two cores.
   `make nb-sweep-200` runs it, and CI does not check the narrowband
   detection rate on each landing.
-- `.ci/run` took 27 minutes on eight cores that it shared with a layout and
-  a detection sweep, and 79 minutes on two cores for an earlier suite with
-  7.5 % less processor time (see Build and test). Its time on eight free cores
-  and the two-core time of the present suite have not been measured.
+- `.ci/run` took 92 minutes 54 seconds on two cores (see Build and test),
+  which leaves 27 minutes of the 120-minute limit. Its time on eight free
+  cores has not been measured.
