@@ -433,23 +433,24 @@ partition is a unit through its flat-port shell, possibly at reduced
 parameters, or one of a unit's own sub-modules, which has flat ports and the
 narrowband parameters by default. The counts below come from `make synth`
 with `SYN_FLIST=syn/aq_syn_units.f` and the top and parameters shown, before
-placement and with ideal clocks. The capture and replica rows are of the RTL
-before the snapshot read registers.
+placement and with ideal clocks. Every row was run on the present RTL and
+constraints, so the store and the detect result have the port budgets given
+under Port budgets of partitions.
 
 | Unit or sub-module | Top and parameters | Standard cells | Macros | Worst setup slack |
 | --- | --- | --- | --- | --- |
-| Capture, with the fe_clk side | `aq_capture_flat`, `WIDEBAND=0` | 12,477 | 40 | +215.6 ps |
-| Replica | `aq_replica_flat`, `WIDEBAND=0` | 38,391 | 0 | +280.1 ps |
+| Capture, with the fe_clk side | `aq_capture_flat`, `WIDEBAND=0` | 13,518 | 40 | +535.7 ps |
+| Replica | `aq_replica_flat`, `WIDEBAND=0` | 38,489 | 0 | +280.1 ps |
 | Replica carrier lane | `aq_replica_carrier` | 2,974 | 0 | +295.6 ps |
-| Transform | `aq_transform_flat`, `N1=8 R5_DIGITS=4` | 122,120 | 40 | +576.8 ps |
-| Transform | `aq_transform_flat`, `N1=8 R5_DIGITS=2` | 154,914 | 0 | not reported |
-| Radix-5 kernel | `aq_xf_r5`, `N2=25` | 74,018 | 0 | +742.4 ps |
+| Transform | `aq_transform_flat`, `N1=8 R5_DIGITS=4` | 122,955 | 40 | +674.7 ps |
+| Transform | `aq_transform_flat`, `N1=8 R5_DIGITS=2` | 154,368 | 0 | +676.9 ps |
+| Radix-5 kernel | `aq_xf_r5`, `N2=25` | 75,795 | 0 | +793.7 ps |
 | Radix-5 twiddle multiplier | `aq_xf_cmul` | 12,537 | 0 | +323.2 ps |
 | Radix-5 Winograd core | `aq_xf_wino5` | 18,301 | 0 | +299.5 ps |
-| Eight-point kernel | `aq_xf_p8` | 21,300 | 0 | +743.9 ps |
-| Spectrum store | `aq_spectrum_store_flat`, `WIDEBAND=0` | 67,195 | 45 | +196.6 ps |
-| Spectrum store | `aq_spectrum_store_flat`, `WIDEBAND=0 R5_DIGITS=2` | 91,161 | 5 | -220.9 ps, default port budgets |
-| Spectrum store | `aq_spectrum_store_flat`, `WIDEBAND=1 R5_DIGITS=2` | 53,033 | 10 | +209.7 ps |
+| Eight-point kernel | `aq_xf_p8` | 21,627 | 0 | +738.3 ps |
+| Spectrum store | `aq_spectrum_store_flat`, `WIDEBAND=0` | 83,241 | 45 | +251.6 ps |
+| Spectrum store | `aq_spectrum_store_flat`, `WIDEBAND=0 R5_DIGITS=2` | 106,340 | 5 | +78.0 ps |
+| Spectrum store | `aq_spectrum_store_flat`, `WIDEBAND=1 R5_DIGITS=2` | 58,147 | 10 | +188.3 ps |
 | Store product lane | `aq_store_cmul`, `LEFT_MAX=16 AMOUNT_W=5` | 8,613 | 0 | +338.3 ps |
 | Detect | `aq_detect_flat`, `WIDEBAND=0` | 104,975 | 280 | +558.4 ps |
 | Detect | `aq_detect_flat`, `WIDEBAND=1 R5_DIGITS=2` | 59,117 | 10 | +454.8 ps |
@@ -457,19 +458,19 @@ before the snapshot read registers.
 | Detect top-K list | `aq_detect_topk` | 6,041 | 0 | +571.0 ps |
 | Detect cell sum | `aq_detect_cell_sum` | 1,267 | 0 | +739.9 ps |
 | Detect merge | `aq_detect_merge` | 19,419 | 0 | +661.9 ps |
-| Detect result | `aq_detect_result` | 9,748 | 0 | -143.3 ps, default port budgets |
+| Detect result | `aq_detect_result` | 9,748 | 0 | +163.7 ps |
 | Sequencer | `aq_sequencer_flat`, `WIDEBAND=0` | 11,533 | 0 | +155.4 ps |
-| Host | `aq_host_flat`, `WIDEBAND=0` | 8,656 | 0 | +145.4 ps |
+| Host | `aq_host_flat`, `WIDEBAND=0` | 8,627 | 0 | +46.6 ps |
 
 Fewer transform points do not make a unit smaller. An array of 4,096 bits
 or less is built from flip-flops instead of a macro, so the store at 200
-points has more cells than at 5,000. The radix-5 kernel alone has 74,018
+points has more cells than at 5,000. The radix-5 kernel alone has 75,795
 cells at its shortest length, and the wideband detect still has 59,117. The
 transform and detect are therefore split at their sub-modules. The replica
 and the store are represented by one of the five identical lanes of their
 own sub-modules, the carrier lane and the conjugate product, because the
-whole replica (38,391 cells) and the smallest store whose banks are all
-macros (the wideband build at 800 points, 53,033 cells) would each take
+whole replica (38,489 cells) and the smallest store whose banks are all
+macros (the wideband build at 800 points, 58,147 cells) would each take
 longer than the other partitions together.
 
 Each partition, its reason and the state of its layout are listed below.
@@ -549,14 +550,13 @@ clocks. Every instance of a block was found and kept, and the setup slack
 includes the paths into and out of the blocks through their models.
 
 The first table gives the top of each unit, with the blocks left out. The
-flat counts are those of the earlier runs in the table under Layout, which
-have not been repeated on the present RTL.
+flat counts are those of the table under Layout, on the same RTL.
 
 | Top | Standard cells | Macros | Worst setup slack | Flat standard cells |
 | --- | --- | --- | --- | --- |
-| `aq_spectrum_store_flat`, `WIDEBAND=0` | 42,321 | 45 RAM macros and 5 blocks | +197.5 ps | 67,195 |
+| `aq_spectrum_store_flat`, `WIDEBAND=0` | 42,321 | 45 RAM macros and 5 blocks | +197.5 ps | 83,241 |
 | `aq_detect_flat`, `WIDEBAND=0` | 29,752 | 10 blocks | +441.9 ps | 104,975 |
-| `aq_transform_flat`, `N1=8 R5_DIGITS=4` | 53,307 | 40 RAM macros and 5 blocks | +594.7 ps | 122,120 |
+| `aq_transform_flat`, `N1=8 R5_DIGITS=4` | 53,307 | 40 RAM macros and 5 blocks | +594.7 ps | 122,955 |
 | `aq_xf_r5` (625 points) | 33,257 | 4 blocks | +594.7 ps | not run at this length |
 
 The second table gives the blocks, each laid out once for all its instances.
@@ -569,11 +569,9 @@ The second table gives the blocks, each laid out once for all its instances.
 | `aq_xf_cmul` | 4 in the transform or the radix-5 kernel | 12,537 | 0 |
 | `aq_xf_p8` | 1 in the transform | 21,627 | 0 |
 
-The store with its blocks comes to 85,386 standard cells, against 67,195
-flat, so each product lane as a block has about 3,600 cells more than in the
-flat store, where synthesis optimizes across the lane's ports. Which logic
-that is has not been looked into. The detect and the transform with their
-blocks are within 4 % of their flat counts.
+With their blocks the store comes to 85,386 standard cells against 83,241
+flat, the detect to 108,467 against 104,975 and the transform to 125,082
+against 122,955, so each unit is within 4 % of its flat count.
 
 The floorplan of the detect top was started on the same abstracts, on one
 core (`NUM_CORES=1`). Its die came to 773.7 um square, and the flow's macro
@@ -591,7 +589,7 @@ read-field registers and ends at the transform's exponent register, after
 only the sequencer's source mux. The
 constraints therefore give the store's read fields 10 % and its read
 settings 25 % of the cycle, and with those budgets the full-size store meets
-the clock before placement (+196.6 ps above). The threshold ratio of
+the clock before placement (+251.6 ps above). The threshold ratio of
 `aq_detect_result` comes straight from a register of `aq_detect` and gets
 10 % for the same reason, and so do the operands and shift amount of the
 store's product lane (`aq_store_cmul`), which come from the store's read
@@ -892,8 +890,8 @@ Each line is a failing test, a missed target or a feature not yet built.
   tree synthesis, so it has no routed result. The radix-5 Winograd core
   failed hold at BC by 1.4 ps in its one run with the port clock latency
   (five outputs, `out_re[19]` the worst), before the hold margin was raised
-  to 60 ps, and has not been run again. The whole replica (38,391 cells),
-  the whole store (53,033 cells at 800 points) and the wideband sixteen-point
+  to 60 ps, and has not been run again. The whole replica (38,489 cells),
+  the whole store (58,147 cells at 800 points) and the wideband sixteen-point
   kernel have not been laid out. Of the partitions that passed before the
   present constraints, only the host and the cell sum have been run with
   them, and the sequencer, detect result, top-K list, twiddle multiplier,
