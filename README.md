@@ -639,8 +639,9 @@ The Winograd core and the first cell sum run had that form as well.
 The partitions laid out before either form (sequencer, host, detect
 result, top-K list, twiddle multiplier, eight-point kernel, carrier lane and
 store product lane) were timed from the ideal edge with no clock latency on
-the ports, and their figures below are of those runs. They have not been
-rerun.
+the ports, and their figures below are of those runs. Those laid out again
+with the present constraints are in the second table of Results, and the
+others have not been rerun.
 
 ### Results
 
@@ -669,6 +670,28 @@ past zero. All are of the present RTL.
 | Router DRC violations | 0 | 0 | 0 | 0 | 0 | 0 |
 | Ports with both delays | 951 (60 constant, 22 unconnected, 0 untimed) | 197 (0 constant, 0 unconnected, 0 untimed) | 2,282 (0 constant, 0 unconnected, 0 untimed) | 342 (0 constant, 0 unconnected, 0 untimed) | 470 (10 constant, 0 unconnected, 0 untimed) | 117 (0 constant, 0 unconnected, 0 untimed) |
 | Run time and peak memory | 31 min, 4.4 GB, `PNR_CORES=6` | 8 min, 2.2 GB, `PNR_CORES=5` | 82 min, 8.6 GB, `PNR_CORES=6` | 65 min, 9.9 GB, `PNR_CORES=6` | 50 min, 7.4 GB, `PNR_CORES=4` | 74 min, 12.9 GB, `PNR_CORES=4` |
+
+The second table gives the partitions that passed with earlier constraints
+and were laid out again with the present ones.
+
+| Figure | Replica carrier lane |
+| --- | --- |
+| Top and parameters | `aq_replica_carrier` |
+| Result | pass |
+| Port reference pin, arrival late and early | 134.0 ps, 67.3 ps |
+| Hold buffers after clock tree synthesis | 339 |
+| Standard cells | 3,241 |
+| Macros | 0 |
+| Area, cells and macros | 379 um2 |
+| Die area | 1,136 um2 |
+| Setup at WC, worst and TNS | +129.6 ps, 0.0 ps |
+| Setup at BC, worst and TNS | +592.8 ps, 0.0 ps |
+| Hold at WC, worst and TNS | +82.3 ps, 0.0 ps |
+| Hold at BC, worst and TNS | +58.3 ps, 0.0 ps |
+| Routed nets | 3,363 of 3,363 |
+| Router DRC violations | 0 |
+| Ports with both delays | 177 (0 constant, 0 unconnected, 0 untimed) |
+| Run time and peak memory | 23 min, 2.4 GB, `PNR_CORES=4` |
 
 The hold buffers are most of the growth over the cell counts of synthesis.
 Every port is now held for 50 ps plus the 60 ps margin against a clock that
