@@ -287,7 +287,10 @@ its own copy and took 2,107 s of wall time with two jobs.
    ==  =========  ========  ======================  ===================================  ==============  ======  ================
 
 The run took 945 s of wall time with two jobs and 1,836 s of processor
-time, on eight cores that a layout shared. The four parts took 520, 376,
+time, on eight cores that a layout shared. In the last ``.ci/run``, with the
+models of the schema copy compiled at -O1, the four parts again killed all
+30 rows and took 1,785 s of processor time on eight cores shared with a
+layout, and 1,488 s in the run on two cores. The four parts took 520, 376,
 777 and 164 s of processor time. Most of it went to the three model builds
 of the schema copy and to the tests ``reset_frontend`` (its baseline and
 row 18, which fails only at the end, 231 s and 170 s) and ``zero_power``

@@ -139,13 +139,13 @@ listed known failure (`dv/known_failures.txt`) is reported as XFAIL on the
 closing lines and does not fail the run.
 
 `.ci/run` was last run in a clean clone on the eight-core machine, with
-`CI=true` and an empty `HOME`. It took 26 minutes 51 seconds, and the
-runner reported 1,609 s of wall time and 9,909 s of processor time in its
-tests: 84 passed, none failed, and the two known failures `top_clip_reuse`
-and `cover_points` failed as listed. It was not alone on the machine. A
-layout with six threads and a detection sweep of three jobs ran beside it
-for the whole run, so the time on eight free cores is not known, and is
-expected to be shorter.
+`CI=true` and an empty `HOME`. It took 27 minutes 4 seconds, and the
+runner reported 1,623 s of wall time and 11,157 s of processor time in its
+tests: 91 passed, none failed, and the known failure `top_clip_reuse`
+failed as listed. The mutant verdict printed 30 of 30 killed, none waived,
+and its four parts took 1,785 s of the processor time. It was not alone on
+the machine. A layout with four threads ran beside it for the whole run,
+so the time on eight free cores is not known.
 
 The two-core time was measured with the mutant entries in the suite, in a
 clean clone under `taskset -c 6,7` with `CI=true` and an empty `HOME`, while
