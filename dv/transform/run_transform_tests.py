@@ -659,8 +659,9 @@ def test_reset(args):
 # has b = 15 and the 8-point pass after it shifts by 0. An impulse at n2 = 0
 # with a component just below -2^(18 + in_shift) reaches it: the two radix-5
 # passes before the 8-point pass copy it with unit twiddles, and the second
-# one rounds it to -2^15. The outputs are the same with an 8-point shift of 0 or 1, so the
-# shift is seen only in the cover points, one simulation per vector.
+# one rounds it to -2^15. The outputs are the same with an 8-point shift of 0
+# or 1, so the shift is seen only in the cover points, one simulation per
+# vector.
 P8_POINTS = {-1: "cp_xf_p8_shift_negative", 0: "cp_xf_p8_shift_zero",
              1: "cp_xf_p8_shift_positive"}
 P8_VECTORS = [
