@@ -485,8 +485,8 @@ Each partition, its reason and the state of its layout are listed below.
 | --- | --- | --- | --- |
 | Sequencer | `aq_sequencer_flat`, `WIDEBAND=0` | whole unit | pass |
 | Host | `aq_host_flat`, `WIDEBAND=0` | whole unit, with the AXI ports | pass, present constraints |
-| Capture | `aq_capture_flat`, `WIDEBAND=0` | whole unit with its 40 snapshot macros, the only partition with fe_clk and the clock crossings | fails, three runs, the third on the registered read path with setup -41.6 ps and hold -293.2 ps after global routing (see below) |
-| Replica carrier lane | `aq_replica_carrier` | one of five carrier NCO and wipe-off lanes | pass |
+| Capture | `aq_capture_flat`, `WIDEBAND=0` | whole unit with its 40 snapshot macros, the only partition with fe_clk and the clock crossings | fails, three runs, the third on the registered read path with setup -41.6 ps and hold -293.2 ps after global routing with earlier constraints; clock tree synthesis on its placement with the present constraints meets setup and hold (see below), and it has not been laid out again |
+| Replica carrier lane | `aq_replica_carrier` | one of five carrier NCO and wipe-off lanes | pass, present constraints (second run) |
 | Transform twiddle multiplier | `aq_xf_cmul` | one of the four identical multipliers of the radix-5 kernel | pass |
 | Transform eight-point kernel | `aq_xf_p8` | the narrowband power-of-two kernel | pass |
 | Transform Winograd core | `aq_xf_wino5` | the rest of the radix-5 kernel's arithmetic | passes, second run, with the present constraints (the first failed hold at BC by 1.4 ps) |
