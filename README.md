@@ -496,7 +496,7 @@ Each partition, its reason and the state of its layout are listed below.
 | Detect lane | `aq_detect_lane` | one of five lanes, at full size with seven accumulator slots of 1,000 words | passes, second run, alone on the machine (the first was stopped in detailed routing) |
 | Detect merge | `aq_detect_merge` | whole sub-module | pass, present constraints |
 | Detect result | `aq_detect_result` | whole sub-module | pass |
-| Detect top-K list | `aq_detect_topk` | one of five lists | pass |
+| Detect top-K list | `aq_detect_topk` | one of five lists | pass, present constraints (second run) |
 | Detect cell sum | `aq_detect_cell_sum` | whole sub-module | pass, present constraints |
 
 Some logic is in no partition, because it shares a module with a larger
@@ -674,24 +674,24 @@ past zero. All are of the present RTL.
 The second table gives the partitions that passed with earlier constraints
 and were laid out again with the present ones.
 
-| Figure | Replica carrier lane |
-| --- | --- |
-| Top and parameters | `aq_replica_carrier` |
-| Result | pass |
-| Port reference pin, arrival late and early | 134.0 ps, 67.3 ps |
-| Hold buffers after clock tree synthesis | 339 |
-| Standard cells | 3,241 |
-| Macros | 0 |
-| Area, cells and macros | 379 um2 |
-| Die area | 1,136 um2 |
-| Setup at WC, worst and TNS | +129.6 ps, 0.0 ps |
-| Setup at BC, worst and TNS | +592.8 ps, 0.0 ps |
-| Hold at WC, worst and TNS | +82.3 ps, 0.0 ps |
-| Hold at BC, worst and TNS | +58.3 ps, 0.0 ps |
-| Routed nets | 3,363 of 3,363 |
-| Router DRC violations | 0 |
-| Ports with both delays | 177 (0 constant, 0 unconnected, 0 untimed) |
-| Run time and peak memory | 23 min, 2.4 GB, `PNR_CORES=4` |
+| Figure | Replica carrier lane | Detect top-K list |
+| --- | --- | --- |
+| Top and parameters | `aq_replica_carrier` | `aq_detect_topk` |
+| Result | pass | pass |
+| Port reference pin, arrival late and early | 134.0 ps, 67.3 ps | 151.9 ps, 85.3 ps |
+| Hold buffers after clock tree synthesis | 339 | 1,505 |
+| Standard cells | 3,241 | 7,589 |
+| Macros | 0 | 0 |
+| Area, cells and macros | 379 um2 | 963 um2 |
+| Die area | 1,136 um2 | 2,450 um2 |
+| Setup at WC, worst and TNS | +129.6 ps, 0.0 ps | +466.5 ps, 0.0 ps |
+| Setup at BC, worst and TNS | +592.8 ps, 0.0 ps | +752.5 ps, 0.0 ps |
+| Hold at WC, worst and TNS | +82.3 ps, 0.0 ps | +79.0 ps, 0.0 ps |
+| Hold at BC, worst and TNS | +58.3 ps, 0.0 ps | +55.0 ps, 0.0 ps |
+| Routed nets | 3,363 of 3,363 | 7,587 of 7,587 |
+| Router DRC violations | 0 | 0 |
+| Ports with both delays | 177 (0 constant, 0 unconnected, 0 untimed) | 454 (0 constant, 0 unconnected, 0 untimed) |
+| Run time and peak memory | 23 min, 2.4 GB, `PNR_CORES=4` | 25 min, 3.3 GB, `PNR_CORES=4` |
 
 The hold buffers are most of the growth over the cell counts of synthesis.
 Every port is now held for 50 ps plus the 60 ps margin against a clock that
