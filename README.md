@@ -28,7 +28,7 @@ target that measured it.
 | Coverage | 98.8 % of lines, 98.8 % of branches, 89 of 96 cover points hit, 7 excluded | entries `coverage` and `cover_points` of `make ci` |
 | Mutants | 30 of 30 killed | entries `mutants.1` to `mutants.4` and `mutants` of `make ci`, `make mutants` |
 | Synthesis at 600 MHz, before placement | +30.8 ps (narrowband) and +113.6 ps (wideband) worst setup slack | `make synth`, `make synth SYN_BUILD=wb` |
-| Layout at 600 MHz | with the present constraints the host, detect cell sum, detect merge, detect lane (with its 56 macros), wideband two-point kernel, radix-5 Winograd core, replica carrier lane, detect top-K list and store product lane pass; with earlier constraints 4 more partitions passed (sequencer, detect result, twiddle multiplier, eight-point kernel), and the capture failed setup by 41.6 ps and hold by 293.2 ps after global routing; the whole replica, sixteen-point kernel and the hierarchical transform, store and detect have no routed result (see Layout and Known issues) | `make pnr` |
+| Layout at 600 MHz | with the present constraints the host, detect cell sum, detect merge, detect lane (with its 56 macros), wideband two-point kernel, radix-5 Winograd core, sequencer, replica carrier lane, detect top-K list and store product lane pass; with earlier constraints 3 more partitions passed (detect result, twiddle multiplier, eight-point kernel), and the capture failed setup by 41.6 ps and hold by 293.2 ps after global routing; the whole replica, sixteen-point kernel and the hierarchical transform, store and detect have no routed result (see Layout and Known issues) | `make pnr` |
 | Gate level | reset from X passes on both netlists, `registers` and `basic` pass on the narrowband netlist, and `wb_registers` and `wb_basic` on the wideband netlist | `make gate-reset`, `make gate-top`, with `GATE_BUILD=wb` for the wideband netlist |
 
 ## Block diagram
@@ -483,7 +483,7 @@ Each partition, its reason and the state of its layout are listed below.
 
 | Partition | Top and parameters | Why | Layout |
 | --- | --- | --- | --- |
-| Sequencer | `aq_sequencer_flat`, `WIDEBAND=0` | whole unit | pass |
+| Sequencer | `aq_sequencer_flat`, `WIDEBAND=0` | whole unit | pass, present constraints (second run) |
 | Host | `aq_host_flat`, `WIDEBAND=0` | whole unit, with the AXI ports | pass, present constraints |
 | Capture | `aq_capture_flat`, `WIDEBAND=0` | whole unit with its 40 snapshot macros, the only partition with fe_clk and the clock crossings | fails, three runs, the third on the registered read path with setup -41.6 ps and hold -293.2 ps after global routing with earlier constraints; clock tree synthesis on its placement with the present constraints meets setup and hold (see below), and it has not been laid out again |
 | Replica carrier lane | `aq_replica_carrier` | one of five carrier NCO and wipe-off lanes | pass, present constraints (second run) |
@@ -674,24 +674,24 @@ past zero. All are of the present RTL.
 The second table gives the partitions that passed with earlier constraints
 and were laid out again with the present ones.
 
-| Figure | Replica carrier lane | Detect top-K list | Store product lane |
-| --- | --- | --- | --- |
-| Top and parameters | `aq_replica_carrier` | `aq_detect_topk` | `aq_store_cmul`, `LEFT_MAX=16 AMOUNT_W=5` |
-| Result | pass | pass | pass |
-| Port reference pin, arrival late and early | 134.0 ps, 67.3 ps | 151.9 ps, 85.3 ps | 147.0 ps, 85.8 ps |
-| Hold buffers after clock tree synthesis | 339 | 1,505 | 347 |
-| Standard cells | 3,241 | 7,589 | 8,782 |
-| Macros | 0 | 0 | 0 |
-| Area, cells and macros | 379 um2 | 963 um2 | 1,103 um2 |
-| Die area | 1,136 um2 | 2,450 um2 | 3,114 um2 |
-| Setup at WC, worst and TNS | +129.6 ps, 0.0 ps | +466.5 ps, 0.0 ps | +166.7 ps, 0.0 ps |
-| Setup at BC, worst and TNS | +592.8 ps, 0.0 ps | +752.5 ps, 0.0 ps | +870.9 ps, 0.0 ps |
-| Hold at WC, worst and TNS | +82.3 ps, 0.0 ps | +79.0 ps, 0.0 ps | +104.2 ps, 0.0 ps |
-| Hold at BC, worst and TNS | +58.3 ps, 0.0 ps | +55.0 ps, 0.0 ps | +58.3 ps, 0.0 ps |
-| Routed nets | 3,363 of 3,363 | 7,587 of 7,587 | 8,824 of 8,824 |
-| Router DRC violations | 0 | 0 | 0 |
-| Ports with both delays | 177 (0 constant, 0 unconnected, 0 untimed) | 454 (0 constant, 0 unconnected, 0 untimed) | 110 (0 constant, 0 unconnected, 0 untimed) |
-| Run time and peak memory | 23 min, 2.4 GB, `PNR_CORES=4` | 25 min, 3.3 GB, `PNR_CORES=4` | 20 min, 3.7 GB, `PNR_CORES=4` |
+| Figure | Replica carrier lane | Detect top-K list | Store product lane | Sequencer |
+| --- | --- | --- | --- | --- |
+| Top and parameters | `aq_replica_carrier` | `aq_detect_topk` | `aq_store_cmul`, `LEFT_MAX=16 AMOUNT_W=5` | `aq_sequencer_flat`, `WIDEBAND=0` |
+| Result | pass | pass | pass | pass |
+| Port reference pin, arrival late and early | 134.0 ps, 67.3 ps | 151.9 ps, 85.3 ps | 147.0 ps, 85.8 ps | 201.9 ps, 118.9 ps |
+| Hold buffers after clock tree synthesis | 339 | 1,505 | 347 | 2,902 |
+| Standard cells | 3,241 | 7,589 | 8,782 | 14,706 |
+| Macros | 0 | 0 | 0 | 0 |
+| Area, cells and macros | 379 um2 | 963 um2 | 1,103 um2 | 1,998 um2 |
+| Die area | 1,136 um2 | 2,450 um2 | 3,114 um2 | 4,809 um2 |
+| Setup at WC, worst and TNS | +129.6 ps, 0.0 ps | +466.5 ps, 0.0 ps | +166.7 ps, 0.0 ps | +91.2 ps, 0.0 ps |
+| Setup at BC, worst and TNS | +592.8 ps, 0.0 ps | +752.5 ps, 0.0 ps | +870.9 ps, 0.0 ps | +220.1 ps, 0.0 ps |
+| Hold at WC, worst and TNS | +82.3 ps, 0.0 ps | +79.0 ps, 0.0 ps | +104.2 ps, 0.0 ps | +80.3 ps, 0.0 ps |
+| Hold at BC, worst and TNS | +58.3 ps, 0.0 ps | +55.0 ps, 0.0 ps | +58.3 ps, 0.0 ps | +54.6 ps, 0.0 ps |
+| Routed nets | 3,363 of 3,363 | 7,587 of 7,587 | 8,824 of 8,824 | 15,048 of 15,048 |
+| Router DRC violations | 0 | 0 | 0 | 0 |
+| Ports with both delays | 177 (0 constant, 0 unconnected, 0 untimed) | 454 (0 constant, 0 unconnected, 0 untimed) | 110 (0 constant, 0 unconnected, 0 untimed) | 928 (7 constant, 0 unconnected, 0 untimed) |
+| Run time and peak memory | 23 min, 2.4 GB, `PNR_CORES=4` | 25 min, 3.3 GB, `PNR_CORES=4` | 20 min, 3.7 GB, `PNR_CORES=4` | 40 min, 5.4 GB, `PNR_CORES=4` |
 
 The hold buffers are most of the growth over the cell counts of synthesis.
 Every port is now held for 50 ps plus the 60 ps margin against a clock that
@@ -978,8 +978,8 @@ Each line is a failing test, a missed target or a feature not yet built.
 - The whole replica (38,489 cells),
   the whole store (58,147 cells at 800 points) and the wideband sixteen-point
   kernel have not been laid out. Of the partitions that passed before the
-  present constraints, the host, cell sum, carrier lane, top-K list and
-  store product lane have been run with them and pass, and the sequencer,
+  present constraints, the host, cell sum, sequencer, carrier lane, top-K
+  list and store product lane have been run with them and pass, and the
   detect result, twiddle multiplier and eight-point kernel have not.
 - The kernel multipliers of the transform span three pipeline stages, and a
   twiddle multiply adds two more, where the requirement has every
