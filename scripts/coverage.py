@@ -220,7 +220,7 @@ def unit_figures(folder, points, entries, errors):
                    capture_output=True)
 
 
-# Labeled cover properties (cp_) and covergroup bins (cg_) of one build's top-level runs
+# Build whose cover point list takes a data file
 def build_of(path):
     for name in BUILDS:
         if path.name.startswith(("top_%s_" % name, TRANSFORM_SIZES[name])):
@@ -228,6 +228,7 @@ def build_of(path):
     return None
 
 
+# Labeled cover properties (cp_) and covergroup bins (cg_) of one build's runs
 def cover_points(build, points, entries, errors):
     listed = 0
     for fields, count in sorted(points, key=lambda item: (item[0]["f"], int(item[0]["l"]))):
