@@ -21,6 +21,7 @@ rtl/common/aq_ram_sp.sv
 rtl/common/aq_ram_1r1w.sv
 rtl/common/aq_fifo.sv
 rtl/common/aq_async_fifo.sv
+rtl/common/aq_mul.sv
 
 // Transform
 rtl/transform/aq_xf_round.sv

@@ -7,3 +7,4 @@ rtl/common/aq_ram_sp.sv
 rtl/common/aq_ram_1r1w.sv
 rtl/common/aq_fifo.sv
 rtl/common/aq_async_fifo.sv
+rtl/common/aq_mul.sv
