@@ -95,6 +95,16 @@ proc aq_partition_budgets {clock reference period} {
       # registers
       aq_port_budget $clock $reference $period {x_re* x_im* c_re* c_im* amount*} 0.10 ""
     }
+    aq_xf_cmul {
+      # The data come straight from the Winograd core's output registers or
+      # the radix-2 kernel's operand registers, and the twiddles and the unit
+      # flag from the kernel's twiddle registers
+      aq_port_budget $clock $reference $period {in_re* in_im* in_twiddle_re* in_twiddle_im* in_unity} 0.10 ""
+    }
+    aq_detect_lane {
+      # The lane beat comes straight from the beat registers of aq_detect
+      aq_port_budget $clock $reference $period {in_re* in_im*} 0.10 ""
+    }
     aq_detect_result {
       # The threshold ratio is a register of aq_detect, loaded at job start
       aq_port_budget $clock $reference $period {ratio*} 0.10 ""
