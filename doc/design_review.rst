@@ -90,8 +90,8 @@ point that no test had hit.
         and the 20-row read multiplexer drives ``snap.rdata`` straight into             split over the two registers, read latency 4. The replica fetch     ``ram_asap7``, ``basic``, ``speed``
         the replica's fetch, about 1,250 ps in a 1,666 ps cycle.                        takes the latency from its own parameter.
    18   The closure of case 17 is not shown. A port register clocked at       medium    Port budgets count from a virtual clock at the partition's median   ``make pnr`` on ``aq_capture_flat``
-        1,032 ps misses a 1,000 ps output budget however little logic                   insertion delay. The capture layout result is in the README.
-        follows it.
+        1,032 ps misses a 1,000 ps output budget however little logic                   insertion delay. The capture layout result is in Anticosti-ACQ
+        follows it.                                                                     implementation and sign-off, section 4.6.
    19   Wideband, T = 2, one all-zero block. Its correlations fall to         high      The exponent sum is held at -128 and 127. A hold sets the           ``wb_zero_block``, ``transform_corners``
         exponent -171, which wraps to 85 in eight bits, and detect drops                saturation flag unless the first pass wrote only zeros.
         the other block. The record says ZERO_POWER.

@@ -363,8 +363,10 @@ Rows 9 to 31 are exactly the rows that the draw gives on the committed
 sources they were drawn from, with row 23 drawn once row 11 is in
 ``removed.tsv``. Row 23 is not the line that came next in the first order of
 the sequencer's control lines (line 310 of ``aq_seq_loop.sv``), because the
-second draw shuffled the free lines again. Rows 1 to 8 cannot be reproduced
-in this way. The draw does not give them from the transform RTL of the time
+second draw shuffled the free lines again. The draw script now keeps the
+first order, with the lines of earlier rows in it, so a later draw of the
+same sources goes on where the first one stopped. Rows 1 to 8 cannot be
+reproduced in this way. The draw does not give them from the transform RTL of the time
 they were committed, and line 76, where row 1 was first recorded, never held
 its statement in a committed source.
 

@@ -203,6 +203,15 @@ code and data transform must also be within 40 dB of the model's code replica
 or wipe-off after one complex scale factor. The design reaches 55 dB on data
 inputs.
 
+A transform that matches neither a code replica nor a wiped block is taken
+for a correlation, whose input is not compared with the model. A code or data
+transform whose input is farther than about 27 dB from the model is therefore
+counted as a correlation. Only the tests with the schedule check of section 4
+(``basic``, ``wb_basic``, ``speed``, ``speed_long``, the sweeps,
+``wb_schedule``, ``wb_t15`` and ``stored_after_wrap``) then fail, on the
+changed counts, and the other tests catch such an input through the record
+tolerances alone.
+
 3.1 Exact detect check
 ----------------------
 
@@ -269,11 +278,13 @@ The check took 0.07 s of processor time in ``top_basic`` and 0.35 s in
 same runs. Among the top-level entries of ``make ci`` it took longest in
 ``top_wb_schedule``, 1.23 s.
 
-The sweeps and the long runs carry the same check, but it has not been run
-in ``make long``, ``make nb-sweep-200`` or ``make wb-sweep-200``. Reduced
-sweeps of 8 narrowband and 4 wideband trials (``run_top_tests.py sweep
---count 8 --batches 1`` and ``run_top_tests.py wb_sweep --count 4 --batches
-1``) passed it on every record, in 0.53 s and 1.37 s.
+The sweeps and the long runs carry the same check. It has run in every
+top-level entry of ``make ci``, in ``top_speed_long``, ``top_wb_t15`` and
+``top_wb_sweep`` of ``make long``, and in ``make nb-sweep-200`` and
+``make wb-sweep-200``. Reduced sweeps of 8 narrowband and 4 wideband trials
+(``run_top_tests.py sweep --count 8 --batches 1`` and ``run_top_tests.py
+wb_sweep --count 4 --batches 1``) passed it on every record, in 0.53 s and
+1.37 s.
 
 3.2 Deliberate test bugs
 ------------------------
@@ -410,6 +421,11 @@ fails the test, so a change of rounding that breaks one is reported. The
 test ``model`` runs these checks on made-up powers, where a missing cell,
 peak or second tie and the higher cell of a tie must fail.
 
+Every tie that these tests reach is in a job of one block, so none of them
+ties powers summed over several blocks. The detect testbench compares its
+own tie jobs with its bit-exact reference (Spectrum store and detect,
+section 4).
+
 A single nonzero sample at the start of a wideband block gives both offsets
 the same wiped block and a constant data spectrum, so every cell has the same
 correlation. With a code of +1 and -1 chips that correlation has the same
@@ -438,7 +454,9 @@ a repeated job with 2T <= S runs no data transform, and checks that the order
 check fails on an extra or a swapped data transform. The plan's table
 gives 2 x (21/A) x T data transforms for every T > S, which is an upper bound
 for S < T < 2S, because the later cell sets still find part of the first
-group stored. The printed figure and Table 9 mark that value "at most".
+group stored. At T = 17 the bound is 102, and the design runs 42 because it
+reuses the tagged slots. The printed figure and Table 9 mark that value "at
+most".
 
 Table 9 gives the counts that the tests reach. The repeated jobs follow a
 job on the same blocks with the same centre word and differ only in code.
@@ -832,7 +850,11 @@ shift 0 at 8 x 625 and at 8 x 125, and not in the control.
 (8 x 625) with the narrowband build's data (Coverage, section 2), so these
 hits count there. The bounds do not rule
 out a top-level input that gives b = 15, but none of the top-level tests
-gives it.
+gives it. A search with a float64 model of the narrowband passes on data
+blocks at the offset carrier word, where the inputs are real multiples of
+{1, 3}, left the largest second-pass component at best 4 % above the value
+that gives b = 15 (8.33 against 8.0 input units). Code and correlation
+inputs were shown to give b = 16 by their value sets.
 
 Table 14 lists every point with the builds in which it applies, its hit
 count in each build and the entries whose simulations hit it. A build's
@@ -1044,18 +1066,37 @@ parts and combining check run in ``make nb-sweep-200``, and
    correlation_transforms                                  beside the plan's count
    ==================================  ==================  ===============================================
 
-The requirement sets the agreement target on 200 trials. ``wb_sweep`` applies
-the same 99 % to 40 trials, where it allows no miss, so it is a quicker and
-stricter screen than ``wb_sweep_long``, not a measurement of the requirement.
-The 200 trials of ``wb_sweep_long`` are drawn in five groups of 40 on the
-seeds 2024 to 2028, and the first group is exactly the trials of
-``wb_sweep``. ``make wb-sweep-200`` runs them in 20 parts of one simulation
-each and then the combining run, which fails when a part left no trials or
-saved failures.
-
 A search is timed from the DESC_PROD write to the write response of its
 record, with all of its blocks captured beforehand and none of its spectra
 stored, and divided by T.
+
+8.1 Sweep runs
+--------------
+
+The requirement sets the agreement target on 200 trials. ``make
+nb-sweep-200`` runs the narrowband ``sweep`` of 200 trials as four parts
+(``top_sweep.1`` to ``top_sweep.4``), each holding every fourth batch with
+its trials saved, and the combining entry ``top_sweep``, which checks the
+trials of all four. The five entries take about 2,300 s of processor time on
+the narrowband model without coverage.
+
+``make -j3 wb-sweep-200`` runs ``wb_sweep_long`` over the 200 wideband
+trials. They are drawn in five groups of 40 on the seeds 2024 to 2028, and
+the first group is exactly the 40 trials of ``wb_sweep``. The target runs 20
+parts of one simulation each, of 8 or 12 trials, as many at once as ``-j``
+allows, with their logs in ``build/top/wb_sweep_long.K.log``. A failing part
+does not stop the others, because its failures are saved with its trials.
+The combining run then fails when a part left no trials or saved failures.
+On the wideband model without coverage a part of 8 trials took 364 to 397
+CPU-seconds and a part of 12 took 568 to 677, about 48 CPU-seconds per
+trial, so the 200 trials take about 2.7 CPU-hours. The last complete run
+took parts 1 and 3 to 10 on the model with coverage, which gives the same
+records at about 1.5 times the time.
+
+``wb_sweep`` applies the same 99 % to its 40 trials, where it allows no miss,
+so it is a quicker and stricter screen than ``wb_sweep_long``, not a
+measurement of the requirement. It runs as ``top_wb_sweep`` in ``make long``
+and is a known failure (section 10.2).
 
 9. Detection misses
 ===================
@@ -1108,7 +1149,9 @@ resolution. Neither miss points to an arithmetic fault of the design. The
 stage figures of Table 17 come from runs on the RTL before the registered
 snapshot read and the held exponent sum of the transform. Both sweeps were
 run again on the present RTL and gave the same rates, the same misses and
-the same gap and resolution at each.
+the same gap and resolution at each. The narrowband figures come from a
+rerun of the sweep part that holds snapshot 3011 (``top_sweep.4``, 838
+CPU-seconds for its 48 trials) and its combining run.
 
 .. table:: Table 17. Misses
 
@@ -1141,29 +1184,108 @@ their case folders under ``build/top_verify``, or under the folder given by
                                                         wideband ones
    ``dv/top/run_top_tests.py sweep --count 200``        The sweep with a given number of trials
    ``dv/top/run_top_tests.py wb_sweep``                 The short wideband sweep of 40 trials
-   ``make -j3 wb-sweep-200``                            ``wb_sweep_long`` in 20 parts, three at a
-                                                        time, and its combining run
    ``dv/top/run_top_tests.py --list``                   The list of tests
    ``dv/top/run_top_tests.py sweep --part 2/4``         Every fourth batch of the sweep from the
                                                         second, with its trials saved
-   ``dv/top/run_top_tests.py sweep --combine 4``        The sweep's checks over the trials of its
-                                                        four saved parts
+   ``dv/top/run_top_tests.py sweep --combine 4``        The sweep's checks over the trials of its four
+                                                        saved parts
    ``dv/top/run_top_tests.py --build-only nb``          The shared narrowband model only
+   ``make long``                                        The entries ``top_speed_long``, ``top_wb_t15``
+                                                        and ``top_wb_sweep``, on the models without
+                                                        coverage
+   ``make nb-sweep-200``                                The entries ``top_sweep.1`` to ``top_sweep.4``
+                                                        and ``top_sweep`` (section 8.1)
+   ``make -j3 wb-sweep-200``                            ``wb_sweep_long`` in 20 parts, three at a
+                                                        time, and its combining run (section 8.1)
    ===================================================  ==============================================
 
 Every test builds on the shared model of its build in ``$AQ_BUILD/models/top``
 (``build/models/top`` by default). The model is built once, under a file lock,
 so tests in separate processes wait for the first build and then reuse it.
 It is compiled with assertions and with line and user coverage, and every
-simulation writes its own coverage data file (see ``doc/coverage.rst``). With
-``--no-coverage`` a test uses a second model of its build without coverage,
-which simulates about twice as fast. The entries ``top_build_nb_plain`` and
-``top_build_wb_plain`` build these models for the sweeps and the long runs.
+simulation writes its own coverage data file (Code coverage and proofs,
+section 1). Coverage halves the simulation speed, so the sweeps and the long
+runs, whose paths the other tests also take, use a second model of their
+build without coverage (``--no-coverage``), compiled at -O2.
 
 In ``dv/testlist.txt`` each top-level test is an entry of its own, and the
-sweeps run as four parts and a combining entry. A test that is expected to
-fail is listed by its entry name in ``dv/known_failures.txt`` with its reason,
-still runs, and is reported as XFAIL by ``dv/run_tests.py``.
+narrowband sweep runs as four parts and a combining entry. ``dv/run_tests.py``
+runs the entries that a make target selects, as many at once as there are
+usable cores (``nproc``, or ``JOBS=N``), in list order, so the longest
+entries are listed first. An entry whose command begins with ``after:GLOB``
+starts once the selected entries that match the globs are done. The entries
+``top_build_nb`` and ``top_build_wb`` build the shared models with coverage
+before the tests that wait for them, and ``top_build_nb_plain`` and
+``top_build_wb_plain`` build the models without coverage. Every simulation
+runs once, with assertions on, and the run ends with the line
+``N passed, N failed``.
+
+``make test`` leaves the coverage data of every simulating entry that runs
+on a model with coverage in ``build/coverage/data``. ``make coverage``
+reports from that data and fails when it is missing. Two entries at the end
+of the list run its parts: ``coverage`` checks the line and branch figures,
+and ``cover_points`` lists the cover points of the test plan with their hits
+in each build.
+
+``make long``, ``make nb-sweep-200`` and ``make wb-sweep-200`` run outside
+``make ci``, for its time on two cores (Anticosti-ACQ implementation and
+sign-off, section 5). Every entry of these targets and of ``make mutants``
+has run on the present RTL. ``top_wb_sweep`` fails as listed in section 10.2,
+and the others pass.
+
+10.1 Adding a test
+------------------
+
+A new test is one line of ``dv/testlist.txt``, a name and a command. A
+top-level test takes the form ::
+
+  top_NAME   after:top_build_nb python3 dv/top/run_top_tests.py NAME --build-dir $AQ_BUILD/top/NAME --jobs 1
+
+with ``top_build_wb`` for a wideband test. It then runs on the shared model,
+and its simulations write their coverage data where ``make coverage`` reads
+it. A long test goes near the top of the list.
+
+10.2 Known failures
+-------------------
+
+A test that is expected to fail is listed by its entry name in
+``dv/known_failures.txt`` with its reason. It still runs, and
+``dv/run_tests.py`` reports it as XFAIL on the closing lines, where it does
+not fail the run. A listed entry that passes is reported as XPASS and must
+then be taken off the list. A new test that fails is listed there with its
+reason. Table 19 gives the list.
+
+.. table:: Table 19. Known failures
+
+   ==================  =============  ============================================================
+   Entry               Target         Reason
+   ==================  =============  ============================================================
+   ``top_clip_reuse``  ``make ci``    No data transform clips on full-scale constant input, and
+                                      the bounds of the specification keep every first pass below
+                                      the clip, so the reuse of a clipped spectrum cannot be
+                                      exercised from the ports
+   ``top_wb_sweep``    ``make long``  Applies the 99 % agreement target to the first 40 wideband
+                                      trials alone, where it allows no miss, and misses the
+                                      near-tie of PRN 46 of snapshot 2000 (section 9)
+   ==================  =============  ============================================================
+
+No data transform of ``clip_reuse`` clips, so the test cannot show that a
+clipped spectrum is reused with SATURATED (section 11). The two halves of
+that path are checked apart. The proof ``formal_seq_saturated`` checks the
+sequencer's part, that a record carries SATURATED when the loop or detect
+flag was set. The testbench ``store_saturation`` checks the store's part at
+its own ports: a clipped write sets the slot's bit, every later read of the
+slot gives ``read_sat``, and a clean write of the slot clears it.
+``formal_store_saturated`` proves the store's part at 8 x 25 and 32 x 25
+points with transform exponents kept to -40 .. 40. No test joins the two
+parts with a clipped spectrum at the top level.
+
+On the present RTL ``wb_sweep`` gives a peak-cell agreement of 97.50 % (39
+of 40 trials), with the near-tie of PRN 46 of snapshot 2000 as its only miss
+(a model gap of 0.00028 dB against a resolution of 0.00063 dB rms), and its
+40 OK records equal the exact detect reference (section 3.1).
+``make wb-sweep-200`` measures the requirement over all 200 trials and
+passes (section 8.1).
 
 11. Questions on the specification
 ==================================
