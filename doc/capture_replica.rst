@@ -290,8 +290,12 @@ The index rounding leaves a phase error spread evenly over +-pi/1024, about
 adds an error more than 40 dB smaller than that.
 
 The wipe-off is (I + jQ)(cos - j sin) = (I cos + Q sin) + j(Q cos - I sin),
-with Q = 0 in the narrowband build. The multipliers are 5 x 16 bits and span
-two stages. A data beat leaves six clocks after the lanes advance.
+with Q = 0 in the narrowband build. Each part is one sum of two products in
+the shared two-stage multiplier ``aq_mul``, with the 16-bit table value as
+multiplicand and the 5-bit signed sample as multiplier. Its operands are the
+registers of the quadrant fold, and its product register drives the lane.
+Because the magnitude of I + jQ is at most 8 sqrt(2), both sums are exact in
+20 bits. A data beat leaves six clocks after the lanes advance.
 
 3.4 Scaling
 -----------

@@ -164,9 +164,12 @@ Table 3 lists the ports of ``aq_spectrum_store``.
    rd_lane   aq_lane_if.source        Correlation input beats
    ========  =======================  =====================================================
 
-The first ``rd_lane`` beat comes 8 clocks after ``read_start``. Beat 0 is
+The first ``rd_lane`` beat comes 7 clocks after ``read_start``. Beat 0 is
 addressed from the command fields in the start cycle. Every RAM pin is driven
-by a register of its own bank, and the multipliers take two stages.
+by a register of its own bank. Each part of conj(X) C is formed exactly as one
+sum of two 16 x 16-bit products by the shared two-stage multiplier
+``aq_mul``, whose operands are the read registers. The scaling and the
+rounding take one stage each after it.
 ``cmd.ready`` is low from ``arm`` until the exponent is stored at
 ``xf.done``, while scans are due, and from ``read_start`` until the last beat
 has left. Reads, writes and scans never overlap, and the bound checker asserts

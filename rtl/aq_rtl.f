@@ -60,7 +60,6 @@ rtl/capture/aq_capture_writer.sv
 // Spectrum store
 rtl/store/aq_spectrum_store.sv
 rtl/store/aq_store_cmul.sv
-rtl/store/aq_store_mult.sv
 rtl/store/aq_store_narrow.sv
 
 // Detect

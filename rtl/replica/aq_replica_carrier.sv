@@ -36,7 +36,6 @@ module aq_replica_carrier
   localparam int PART_W = 5;
   localparam int TABLE_W = 15;
   localparam int TABLE_INDEX_W = 10;
-  localparam int PRODUCT_W = PART_W + TABLE_W + 1;
 
   // ---------------------------------------------------------------------------
   // Phase and sample position
@@ -163,32 +162,55 @@ module aq_replica_carrier
   end
 
   // ---------------------------------------------------------------------------
-  // Wipe-off multiply, two stages
+  // Wipe-off multiply
   // ---------------------------------------------------------------------------
   // (I + jQ)(cos - j sin) = (I cos + Q sin) + j (Q cos - I sin)
-  logic signed [PRODUCT_W-1:0] stage3_i_cos;
-  logic signed [PRODUCT_W-1:0] stage3_q_sin;
-  logic signed [PRODUCT_W-1:0] stage3_q_cos;
-  logic signed [PRODUCT_W-1:0] stage3_i_sin;
-  logic signed [PRODUCT_W-1:0] stage4_i_cos;
-  logic signed [PRODUCT_W-1:0] stage4_q_sin;
-  logic signed [PRODUCT_W-1:0] stage4_q_cos;
-  logic signed [PRODUCT_W-1:0] stage4_i_sin;
+  logic [1:0][ TABLE_W:0] re_table;
+  logic [1:0][PART_W-1:0] re_sample;
+  logic [1:0][ TABLE_W:0] im_table;
+  logic [1:0][PART_W-1:0] im_sample;
 
-  always_ff @(posedge clk) begin
-    stage3_i_cos <= stage2_i_cos * stage2_cos;
-    stage3_q_sin <= stage2_q_sin * stage2_sin;
-    stage3_q_cos <= stage2_q_cos * stage2_cos;
-    stage3_i_sin <= stage2_i_sin * stage2_sin;
-    stage4_i_cos <= stage3_i_cos;
-    stage4_q_sin <= stage3_q_sin;
-    stage4_q_cos <= stage3_q_cos;
-    stage4_i_sin <= stage3_i_sin;
-  end
+  assign re_table[0]  = stage2_cos;
+  assign re_sample[0] = stage2_i_cos;
+  assign re_table[1]  = stage2_sin;
+  assign re_sample[1] = stage2_q_sin;
+  assign im_table[0]  = stage2_cos;
+  assign im_sample[0] = stage2_q_cos;
+  assign im_table[1]  = stage2_sin;
+  assign im_sample[1] = stage2_i_sin;
 
   // |I + jQ| <= 8 sqrt(2) and the table radius is below 32,769, so both sums
   // stay within 20 bits
-  assign out_re = DATA_W'(stage4_i_cos + stage4_q_sin);
-  assign out_im = DATA_W'(stage4_q_cos - stage4_i_sin);
+  aq_mul #(
+      .A_W   (TABLE_W + 1),
+      .B_W   (PART_W),
+      .TERMS (2),
+      .NEGATE(2'b00),
+      .DROP_W(0),
+      .OUT_W (DATA_W)
+  ) u_wipe_re (
+      .clk            (clk),
+      .in_a           (re_table),
+      .in_b           (re_sample),
+      .in_bypass      (1'b0),
+      .in_bypass_value('0),
+      .out_product    (out_re)
+  );
+
+  aq_mul #(
+      .A_W   (TABLE_W + 1),
+      .B_W   (PART_W),
+      .TERMS (2),
+      .NEGATE(2'b10),
+      .DROP_W(0),
+      .OUT_W (DATA_W)
+  ) u_wipe_im (
+      .clk            (clk),
+      .in_a           (im_table),
+      .in_b           (im_sample),
+      .in_bypass      (1'b0),
+      .in_bypass_value('0),
+      .out_product    (out_im)
+  );
 
 endmodule

@@ -49,9 +49,9 @@ module aq_spectrum_store
   // The product is below 2^19, and a radix-5 pass grows it by less than 8
   localparam logic signed [SHIFT_W-1:0] FIRST_PASS_SHIFT = SHIFT_W'(3);
 
-  // Beats leave 8 clocks after they are issued: bank port registers, RAM,
-  // bank rotation, two multiplier stages, conjugate sum, shift and round.
-  localparam int READ_STAGES = 8;
+  // Beats leave 7 clocks after they are issued: bank port registers, RAM,
+  // bank rotation, the two multiplier stages, shift and round.
+  localparam int READ_STAGES = 7;
 
   // A scan step reaches the running maximum 8 clocks after it is issued
   localparam int SCAN_STAGES = 8;

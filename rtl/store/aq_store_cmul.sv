@@ -19,68 +19,59 @@ module aq_store_cmul
     output logic                       overflow
 );
 
-  localparam int PRODUCT_W = 2 * SPEC_W;
-  localparam int SUM_W = PRODUCT_W + 1;
-
-  // ---------------------------------------------------------------------------
-  // Products
-  // ---------------------------------------------------------------------------
-  logic signed [PRODUCT_W-1:0] re_re;
-  logic signed [PRODUCT_W-1:0] im_im;
-  logic signed [PRODUCT_W-1:0] re_im;
-  logic signed [PRODUCT_W-1:0] im_re;
-
-  aq_store_mult #(
-      .A_W(SPEC_W),
-      .B_W(SPEC_W)
-  ) u_re_re (
-      .clk    (clk),
-      .a      (x_re),
-      .b      (c_re),
-      .product(re_re)
-  );
-
-  aq_store_mult #(
-      .A_W(SPEC_W),
-      .B_W(SPEC_W)
-  ) u_im_im (
-      .clk    (clk),
-      .a      (x_im),
-      .b      (c_im),
-      .product(im_im)
-  );
-
-  aq_store_mult #(
-      .A_W(SPEC_W),
-      .B_W(SPEC_W)
-  ) u_re_im (
-      .clk    (clk),
-      .a      (x_re),
-      .b      (c_im),
-      .product(re_im)
-  );
-
-  aq_store_mult #(
-      .A_W(SPEC_W),
-      .B_W(SPEC_W)
-  ) u_im_re (
-      .clk    (clk),
-      .a      (x_im),
-      .b      (c_re),
-      .product(im_re)
-  );
+  localparam int SUM_W = 2 * SPEC_W + 1;
 
   // ---------------------------------------------------------------------------
   // Conjugate product
   // ---------------------------------------------------------------------------
   // conj(x) c = (x_re c_re + x_im c_im) + j (x_re c_im - x_im c_re)
+  logic [1:0][SPEC_W-1:0] re_a;
+  logic [1:0][SPEC_W-1:0] re_b;
+  logic [1:0][SPEC_W-1:0] im_a;
+  logic [1:0][SPEC_W-1:0] im_b;
   logic signed [SUM_W-1:0] sum_re;
   logic signed [SUM_W-1:0] sum_im;
 
-  always_ff @(posedge clk) begin
-    sum_re <= SUM_W'(re_re) + SUM_W'(im_im);
-    sum_im <= SUM_W'(re_im) - SUM_W'(im_re);
-  end
+  assign re_a[0] = x_re;
+  assign re_b[0] = c_re;
+  assign re_a[1] = x_im;
+  assign re_b[1] = c_im;
+  assign im_a[0] = x_re;
+  assign im_b[0] = c_im;
+  assign im_a[1] = x_im;
+  assign im_b[1] = c_re;
+
+  aq_mul #(
+      .A_W   (SPEC_W),
+      .B_W   (SPEC_W),
+      .TERMS (2),
+      .NEGATE(2'b00),
+      .DROP_W(0),
+      .OUT_W (SUM_W)
+  ) u_sum_re (
+      .clk            (clk),
+      .in_a           (re_a),
+      .in_b           (re_b),
+      .in_bypass      (1'b0),
+      .in_bypass_value('0),
+      .out_product    (sum_re)
+  );
+
+  aq_mul #(
+      .A_W   (SPEC_W),
+      .B_W   (SPEC_W),
+      .TERMS (2),
+      .NEGATE(2'b10),
+      .DROP_W(0),
+      .OUT_W (SUM_W)
+  ) u_sum_im (
+      .clk            (clk),
+      .in_a           (im_a),
+      .in_b           (im_b),
+      .in_bypass      (1'b0),
+      .in_bypass_value('0),
+      .out_product    (sum_im)
+  );
 
   // ---------------------------------------------------------------------------
   // Scale
