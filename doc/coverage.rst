@@ -183,8 +183,7 @@ reach them.
    ``aq_replica``                  A correlation kind on the replica command port
    ``aq_detect_merge``             A cell without a valid second peak, and an all-zero cell
                                    after cells of nonzero power in the same job
-   ``aq_detect_lane``,             Not analysed
-   ``aq_xf_mul``
+   ``aq_detect_lane``              Not analysed
    ``aq_xf_twiddle_rom``           Entries 5, 7 and 11 of the 25-point table, 25, 35, 50, 55
                                    and 58 of the 125-point table, and the out-of-range default
                                    of every table

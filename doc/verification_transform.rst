@@ -250,29 +250,29 @@ Table 6 gives the figures printed by ``make test`` (tests
    Test          Figure                                        Measured            Target
    ============  ============================================  ==================  ==================
    sqnr_5000     Worst SQNR, uniform                           89.95 dB            >= 70 dB
-   sqnr_5000     Worst SQNR, Gaussian                          88.75 dB            >= 70 dB
-   sqnr_5000     Cycles per transform, first input to last     5,374               <= 6,000
+   sqnr_5000     Worst SQNR, Gaussian                          88.74 dB            >= 70 dB
+   sqnr_5000     Cycles per transform, first input to last     5,357               <= 6,000
                  output
    sqnr_20000    Worst SQNR, uniform                           88.73 dB            >= 70 dB
-   sqnr_20000    Worst SQNR, Gaussian                          86.74 dB            >= 70 dB
-   sqnr_20000    Cycles per transform, first input to last     26,150              <= 27,500
+   sqnr_20000    Worst SQNR, Gaussian                          86.72 dB            >= 70 dB
+   sqnr_20000    Cycles per transform, first input to last     26,130              <= 27,500
                  output
-   reduced       Worst SQNR at 8 x 25, 8 x 125, 32 x 25        92.81, 90.18,       >= 70 dB
-                                                               87.34 dB
+   reduced       Worst SQNR at 8 x 25, 8 x 125, 32 x 25        92.81, 90.19,       >= 70 dB
+                                                               87.33 dB
    corners       Worst SQNR at 8 x 125, 8 x 625                87.65, 81.23 dB     >= 70 dB
    corners       Worst impulse bin error at 8 x 125, 8 x 625   7.1e-5, 8.1e-5      <= 2^-10
    corners       Worst constant bin error at 8 x 125, 8 x 625  2.3e-6, 4.0e-6      <= 2^-12
    bubbles       Runs equal to the run without bubbles         16 of 16            All
    reset         Resets in input, middle passes and output     3, 4, 3 at each     None
                                                                size
-   reset         Worst SQNR after reset at 8 x 125, 32 x 25,   90.60, 90.30,       >= 70 dB
-                 8 x 625                                       89.90 dB
+   reset         Worst SQNR after reset at 8 x 125, 32 x 25,   90.59, 90.32,       >= 70 dB
+                 8 x 625                                       89.89 dB
    p8_shift      Vectors that hit ``cp_xf_p8_shift_zero`` at   4 and 4 of 5        The 4 vectors of
                  8 x 125 and 8 x 625                                               shift 0
    ============  ============================================  ==================  ==================
 
-Back to back, a new transform starts every 5,375 cycles at 5,000 points and
-every 26,151 cycles at 20,000 points.
+Back to back, a new transform starts every 5,358 cycles at 5,000 points and
+every 26,131 cycles at 20,000 points.
 
 7. Running
 ==========

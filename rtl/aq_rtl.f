@@ -25,7 +25,6 @@ rtl/common/aq_mul.sv
 
 // Transform
 rtl/transform/aq_xf_round.sv
-rtl/transform/aq_xf_mul.sv
 rtl/transform/aq_xf_cmul.sv
 rtl/transform/aq_xf_delay.sv
 rtl/transform/aq_xf_kernel_pipe.sv

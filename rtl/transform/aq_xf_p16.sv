@@ -58,7 +58,7 @@ module aq_xf_p16 #(
   localparam int MINUS_W = W2 + COEF_W - (COEF_COS_MINUS_SIN_FRAC - FRAC_W);
   localparam int PLUS_W = W2 + COEF_W - (COEF_COS_PLUS_SIN_FRAC - FRAC_W);
 
-  localparam int WINO_LATENCY = 7;
+  localparam int WINO_LATENCY = 6;
   localparam int ROUND_LATENCY = 2;
   localparam int LATENCY = 2 + WINO_LATENCY + 1 + ROUND_LATENCY;
 
@@ -95,8 +95,6 @@ module aq_xf_p16 #(
   logic signed [W2-1:0] zp0_s4[2];
   logic signed [W2-1:0] z0_s5[2];
   logic signed [W2-1:0] zp0_s5[2];
-  logic signed [W2-1:0] z0_s6[2];
-  logic signed [W2-1:0] zp0_s6[2];
 
   logic signed [ROT_W-1:0] y0[2];
   logic signed [ROT_W-1:0] y1[2];
@@ -221,51 +219,63 @@ module aq_xf_p16 #(
     localparam int MINUS_PART = ROT_BY_W16[r] ? RE : IM;
     localparam int PLUS_PART = ROT_BY_W16[r] ? IM : RE;
 
-    aq_xf_mul #(
-        .DATA_W(W3),
+    aq_mul #(
+        .A_W   (W3),
+        .B_W   (COEF_W),
         .DROP_W(COEF_SIN_FRAC - FRAC_W),
         .OUT_W (SIN_W)
     ) u_mul_sin (
-        .clk        (clk),
-        .in_data    (rot_sum[r]),
-        .in_coef    (COEF_SIN),
-        .out_product(rot_k[r])
+        .clk            (clk),
+        .in_a           (rot_sum[r]),
+        .in_b           (COEF_SIN),
+        .in_bypass      (1'b0),
+        .in_bypass_value('0),
+        .out_product    (rot_k[r])
     );
 
-    aq_xf_mul #(
-        .DATA_W(W2),
+    aq_mul #(
+        .A_W   (W2),
+        .B_W   (COEF_W),
         .DROP_W(COEF_COS_MINUS_SIN_FRAC - FRAC_W),
         .OUT_W (MINUS_W)
     ) u_mul_minus (
-        .clk        (clk),
-        .in_data    (rot_in[MINUS_PART][r]),
-        .in_coef    (COEF_COS_MINUS_SIN),
-        .out_product(rot_minus[r])
+        .clk            (clk),
+        .in_a           (rot_in[MINUS_PART][r]),
+        .in_b           (COEF_COS_MINUS_SIN),
+        .in_bypass      (1'b0),
+        .in_bypass_value('0),
+        .out_product    (rot_minus[r])
     );
 
-    aq_xf_mul #(
-        .DATA_W(W2),
+    aq_mul #(
+        .A_W   (W2),
+        .B_W   (COEF_W),
         .DROP_W(COEF_COS_PLUS_SIN_FRAC - FRAC_W),
         .OUT_W (PLUS_W)
     ) u_mul_plus (
-        .clk        (clk),
-        .in_data    (rot_in[PLUS_PART][r]),
-        .in_coef    (COEF_COS_PLUS_SIN),
-        .out_product(rot_plus[r])
+        .clk            (clk),
+        .in_a           (rot_in[PLUS_PART][r]),
+        .in_b           (COEF_COS_PLUS_SIN),
+        .in_bypass      (1'b0),
+        .in_bypass_value('0),
+        .out_product    (rot_plus[r])
     );
   end
 
   for (genvar b = 0; b < 2; b++) begin : g_w8
     for (genvar part = 0; part < 2; part++) begin : g_part
-      aq_xf_mul #(
-          .DATA_W(W3),
+      aq_mul #(
+          .A_W   (W3),
+          .B_W   (COEF_W),
           .DROP_W(COEF_W8_FRAC - FRAC_W),
           .OUT_W (W8_W)
       ) u_mul_w8 (
-          .clk        (clk),
-          .in_data    (w8_in[part][b]),
-          .in_coef    (COEF_W8),
-          .out_product(w8_product[part][b])
+          .clk            (clk),
+          .in_a           (w8_in[part][b]),
+          .in_b           (COEF_W8),
+          .in_bypass      (1'b0),
+          .in_bypass_value('0),
+          .out_product    (w8_product[part][b])
       );
     end
   end
@@ -275,8 +285,6 @@ module aq_xf_p16 #(
     zp0_s4 <= zp0_s3;
     z0_s5  <= z0_s4;
     zp0_s5 <= zp0_s4;
-    z0_s6  <= z0_s5;
-    zp0_s6 <= zp0_s5;
   end
 
   // ---------------------------------------------------------------------------
@@ -284,8 +292,8 @@ module aq_xf_p16 #(
   // ---------------------------------------------------------------------------
   always_ff @(posedge clk) begin
     for (int part = 0; part < 2; part++) begin
-      y0[part]      <= ROT_W'(z0_s6[part]) <<< FRAC_W;
-      yp0[part]     <= ROT_W'(zp0_s6[part]) <<< FRAC_W;
+      y0[part]      <= ROT_W'(z0_s5[part]) <<< FRAC_W;
+      yp0[part]     <= ROT_W'(zp0_s5[part]) <<< FRAC_W;
       y2[part]      <= ROT_W'(w8_product[part][0]);
       yp2_neg[part] <= ROT_W'(w8_product[part][1]);
     end

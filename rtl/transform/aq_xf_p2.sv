@@ -29,7 +29,7 @@ module aq_xf_p2 #(
   localparam int TW_DROP_W = COEF_W - 1 - FRAC_W;
   localparam int PRODUCT_W = DATA_W + COEF_W + 1 - TW_DROP_W;
   localparam int SUM_W = PRODUCT_W + 1;
-  localparam int CMUL_LATENCY = 5;
+  localparam int CMUL_LATENCY = 2;
   localparam int ROUND_LATENCY = 2;
   localparam int LATENCY = 2 + CMUL_LATENCY + 1 + ROUND_LATENCY;
 
@@ -124,7 +124,6 @@ module aq_xf_p2 #(
         .in_im        (bottom_im[b]),
         .in_twiddle_re(twiddle_re[b]),
         .in_twiddle_im(twiddle_im[b]),
-        .in_conjugate (1'b0),
         .in_unity     (twiddle_unity[b]),
         .out_re       (product_re[b]),
         .out_im       (product_im[b])

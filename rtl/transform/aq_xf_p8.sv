@@ -24,7 +24,7 @@ module aq_xf_p8 #(
 
   localparam int FRAC_W = 5;
   localparam int WINO_W = DATA_W + 4 + FRAC_W;
-  localparam int WINO_LATENCY = 7;
+  localparam int WINO_LATENCY = 6;
   localparam int ROUND_LATENCY = 2;
   localparam int LATENCY = 1 + WINO_LATENCY + ROUND_LATENCY;
 

@@ -28,14 +28,19 @@ module aq_xf_r5 #(
 
   localparam int FRAC_W = 5;
   localparam int WINO_W = DATA_W + 3 + FRAC_W;
-  localparam int WINO_LATENCY = 7;
+  localparam int WINO_LATENCY = 6;
 
   // Twiddle products keep two guard bits more than the Winograd sums
   localparam int TW_DROP_W = COEF_W - 1 - 2;
   localparam int OUT_FRAC_W = FRAC_W + 2;
   localparam int TW_OUT_W = WINO_W + COEF_W + 1 - TW_DROP_W;
-  localparam int CMUL_LATENCY = 5;
+  localparam int CMUL_LATENCY = 2;
   localparam int ROUND_LATENCY = 2;
+
+  // A conjugated twiddle holds the negated imaginary part of its table entry.
+  // The 625-point table holds -2^17 (-1.0) at entry 156, whose negation has no
+  // 18-bit code, so the twiddle registers are one bit wider than the table.
+  localparam int TW_W = COEF_W + 1;
 
   localparam int LATENCY = 1 + WINO_LATENCY + CMUL_LATENCY + ROUND_LATENCY;
   localparam int HALF = (N2 - 1) / 2;
@@ -68,9 +73,8 @@ module aq_xf_r5 #(
   logic [3:0] rom_unity;
   logic signed [COEF_W-1:0] rom_re[4];
   logic signed [COEF_W-1:0] rom_im[4];
-  logic signed [COEF_W-1:0] twiddle_re[4];
-  logic signed [COEF_W-1:0] twiddle_im[4];
-  logic [3:0] twiddle_conjugate;
+  logic signed [TW_W-1:0] twiddle_re[4];
+  logic signed [TW_W-1:0] twiddle_im[4];
   logic [3:0] twiddle_unity;
 
   logic signed [TW_OUT_W-1:0] product_re[5];
@@ -126,7 +130,7 @@ module aq_xf_r5 #(
   // Twiddle lookup
   // ---------------------------------------------------------------------------
   // The table holds e <= (N2-1)/2. A larger e reads entry N2 - e and
-  // conjugates, and e = 0 bypasses the multiplier.
+  // conjugates it, and e = 0 bypasses the multiplier.
   always_ff @(posedge clk) begin
     for (int q = 0; q < 4; q++) begin
       folded_conjugate[q] <= twiddle_index[q] > TW_HALF;
@@ -161,11 +165,10 @@ module aq_xf_r5 #(
 
   always_ff @(posedge clk) begin
     for (int q = 0; q < 4; q++) begin
-      twiddle_re[q] <= rom_re[q];
-      twiddle_im[q] <= rom_im[q];
+      twiddle_re[q] <= TW_W'(rom_re[q]);
+      twiddle_im[q] <= rom_conjugate[q] ? -TW_W'(rom_im[q]) : TW_W'(rom_im[q]);
     end
-    twiddle_conjugate <= rom_conjugate;
-    twiddle_unity     <= rom_unity;
+    twiddle_unity <= rom_unity;
   end
 
   // ---------------------------------------------------------------------------
@@ -174,6 +177,7 @@ module aq_xf_r5 #(
   for (genvar q = 1; q < 5; q++) begin : g_cmul
     aq_xf_cmul #(
         .DATA_W(WINO_W),
+        .TW_W  (TW_W),
         .DROP_W(TW_DROP_W),
         .OUT_W (TW_OUT_W)
     ) u_cmul (
@@ -182,7 +186,6 @@ module aq_xf_r5 #(
         .in_im        (wino_im[q]),
         .in_twiddle_re(twiddle_re[q-1]),
         .in_twiddle_im(twiddle_im[q-1]),
-        .in_conjugate (twiddle_conjugate[q-1]),
         .in_unity     (twiddle_unity[q-1]),
         .out_re       (product_re[q]),
         .out_im       (product_im[q])

@@ -61,20 +61,12 @@ module aq_xf_wino5 #(
   logic signed [W2-1:0] t5[2];
   logic signed [W2-1:0] t12[2];
   logic signed [W2-1:0] t34[2];
-  logic signed [W1-1:0] t3_s2[2];
-  logic signed [W1-1:0] t4_s2[2];
+  logic signed [W3-1:0] t3_triple[2];
+  logic signed [W3-1:0] t4_triple[2];
 
   logic signed [W3-1:0] sum_s3[2];
   logic signed [WIDE_W-1:0] base_s3[2];
   logic signed [W2-1:0] t12_s3[2];
-  logic signed [WIDE_W-1:0] y1_part[2];
-  logic signed [WIDE_W-1:0] y2_part[2];
-  logic signed [W1-1:0] t3_s3[2];
-  logic signed [W1-1:0] t4_s3[2];
-
-  logic signed [W3-1:0] sum_s4[2];
-  logic signed [WIDE_W-1:0] w1[2];
-  logic signed [WIDE_W-1:0] w2[2];
   logic signed [WIDE_W-1:0] y1[2];
   logic signed [WIDE_W-1:0] y2[2];
 
@@ -83,13 +75,13 @@ module aq_xf_wino5 #(
   logic signed [SIN_SUM_W-1:0] r4[2];
   logic signed [SIN_DIFF_W-1:0] r5[2];
 
-  logic signed [W3-1:0] sum_s5[2];
-  logic signed [WIDE_W-1:0] w1_s5[2];
-  logic signed [WIDE_W-1:0] w2_s5[2];
+  logic signed [W3-1:0] sum_s4[2];
+  logic signed [WIDE_W-1:0] w1[2];
+  logic signed [WIDE_W-1:0] w2[2];
   logic signed [ACC_W-1:0] v1_part[2];
   logic signed [ACC_W-1:0] v2_part[2];
 
-  logic signed [W3-1:0] sum_s6[2];
+  logic signed [W3-1:0] sum_s5[2];
   logic signed [ACC_W-1:0] s1[2];
   logic signed [ACC_W-1:0] s2[2];
   logic signed [ACC_W-1:0] v1[2];
@@ -117,12 +109,12 @@ module aq_xf_wino5 #(
 
   always_ff @(posedge clk) begin
     for (int part = 0; part < 2; part++) begin
-      x0_s2[part] <= x0_s1[part];
-      t5[part]    <= W2'(t1[part]) + W2'(t2[part]);
-      t12[part]   <= W2'(t1[part]) - W2'(t2[part]);
-      t34[part]   <= W2'(t3[part]) + W2'(t4[part]);
-      t3_s2[part] <= t3[part];
-      t4_s2[part] <= t4[part];
+      x0_s2[part]     <= x0_s1[part];
+      t5[part]        <= W2'(t1[part]) + W2'(t2[part]);
+      t12[part]       <= W2'(t1[part]) - W2'(t2[part]);
+      t34[part]       <= W2'(t3[part]) + W2'(t4[part]);
+      t3_triple[part] <= (W3'(t3[part]) <<< 1) + W3'(t3[part]);
+      t4_triple[part] <= (W3'(t4[part]) <<< 1) + W3'(t4[part]);
     end
   end
 
@@ -130,16 +122,15 @@ module aq_xf_wino5 #(
   // Power-of-two parts of the constants
   // ---------------------------------------------------------------------------
   // w1, w2 = 4 (x0 - t5/4 +- t12/2), y1 = 2 (t34 - 3/2 t4), y2 = 8 (t34 - 3/8 t3),
-  // built while the products form, with one add per stage
+  // built while the products form, with one add per stage. 3 t3 and 3 t4 are
+  // formed with t34, so that y1 and y2 are ready with r4 and r5.
   always_ff @(posedge clk) begin
     for (int part = 0; part < 2; part++) begin
       sum_s3[part]  <= W3'(x0_s2[part]) + W3'(t5[part]);
       base_s3[part] <= (WIDE_W'(x0_s2[part]) <<< 2) - WIDE_W'(t5[part]);
       t12_s3[part]  <= t12[part];
-      y1_part[part] <= (WIDE_W'(t34[part]) <<< 1) - (WIDE_W'(t4_s2[part]) <<< 1);
-      y2_part[part] <= (WIDE_W'(t34[part]) <<< 3) - (WIDE_W'(t3_s2[part]) <<< 1);
-      t3_s3[part]   <= t3_s2[part];
-      t4_s3[part]   <= t4_s2[part];
+      y1[part]      <= (WIDE_W'(t34[part]) <<< 1) - WIDE_W'(t4_triple[part]);
+      y2[part]      <= (WIDE_W'(t34[part]) <<< 3) - WIDE_W'(t3_triple[part]);
     end
   end
 
@@ -148,8 +139,6 @@ module aq_xf_wino5 #(
       sum_s4[part] <= sum_s3[part];
       w1[part]     <= base_s3[part] + (WIDE_W'(t12_s3[part]) <<< 1);
       w2[part]     <= base_s3[part] - (WIDE_W'(t12_s3[part]) <<< 1);
-      y1[part]     <= y1_part[part] - WIDE_W'(t4_s3[part]);
-      y2[part]     <= y2_part[part] - WIDE_W'(t3_s3[part]);
     end
   end
 
@@ -158,48 +147,60 @@ module aq_xf_wino5 #(
   // ---------------------------------------------------------------------------
   // r4 and r5 start from t4 and t3 one clock ahead of r2 and r3.
   for (genvar part = 0; part < 2; part++) begin : g_part
-    aq_xf_mul #(
-        .DATA_W(W2),
+    aq_mul #(
+        .A_W   (W2),
+        .B_W   (COEF_W),
         .DROP_W(COEF_COS_DIFF_FRAC - FRAC_W),
         .OUT_W (COS_DIFF_W)
     ) u_mul_cos_diff (
-        .clk        (clk),
-        .in_data    (t12[part]),
-        .in_coef    (COEF_COS_DIFF),
-        .out_product(r2[part])
+        .clk            (clk),
+        .in_a           (t12[part]),
+        .in_b           (COEF_COS_DIFF),
+        .in_bypass      (1'b0),
+        .in_bypass_value('0),
+        .out_product    (r2[part])
     );
 
-    aq_xf_mul #(
-        .DATA_W(W2),
+    aq_mul #(
+        .A_W   (W2),
+        .B_W   (COEF_W),
         .DROP_W(COEF_SIN_FRAC - FRAC_W),
         .OUT_W (SIN_W)
     ) u_mul_sin (
-        .clk        (clk),
-        .in_data    (t34[part]),
-        .in_coef    (COEF_SIN),
-        .out_product(r3[part])
+        .clk            (clk),
+        .in_a           (t34[part]),
+        .in_b           (COEF_SIN),
+        .in_bypass      (1'b0),
+        .in_bypass_value('0),
+        .out_product    (r3[part])
     );
 
-    aq_xf_mul #(
-        .DATA_W(W1),
+    aq_mul #(
+        .A_W   (W1),
+        .B_W   (COEF_W),
         .DROP_W(COEF_SIN_SUM_FRAC - FRAC_W),
         .OUT_W (SIN_SUM_W)
     ) u_mul_sin_sum (
-        .clk        (clk),
-        .in_data    (t4[part]),
-        .in_coef    (COEF_SIN_SUM),
-        .out_product(r4[part])
+        .clk            (clk),
+        .in_a           (t4[part]),
+        .in_b           (COEF_SIN_SUM),
+        .in_bypass      (1'b0),
+        .in_bypass_value('0),
+        .out_product    (r4[part])
     );
 
-    aq_xf_mul #(
-        .DATA_W(W1),
+    aq_mul #(
+        .A_W   (W1),
+        .B_W   (COEF_W),
         .DROP_W(COEF_SIN_DIFF_FRAC - FRAC_W),
         .OUT_W (SIN_DIFF_W)
     ) u_mul_sin_diff (
-        .clk        (clk),
-        .in_data    (t3[part]),
-        .in_coef    (COEF_SIN_DIFF),
-        .out_product(r5[part])
+        .clk            (clk),
+        .in_a           (t3[part]),
+        .in_b           (COEF_SIN_DIFF),
+        .in_bypass      (1'b0),
+        .in_bypass_value('0),
+        .out_product    (r5[part])
     );
   end
 
@@ -210,9 +211,6 @@ module aq_xf_wino5 #(
   // split over two stages with one add each.
   always_ff @(posedge clk) begin
     for (int part = 0; part < 2; part++) begin
-      sum_s5[part]  <= sum_s4[part];
-      w1_s5[part]   <= w1[part];
-      w2_s5[part]   <= w2[part];
       v1_part[part] <= (ACC_W'(y1[part]) <<< (FRAC_W - 1)) - ACC_W'(r4[part]);
       v2_part[part] <= (ACC_W'(y2[part]) <<< (FRAC_W - 3)) + ACC_W'(r5[part]);
     end
@@ -220,9 +218,9 @@ module aq_xf_wino5 #(
 
   always_ff @(posedge clk) begin
     for (int part = 0; part < 2; part++) begin
-      sum_s6[part] <= sum_s5[part];
-      s1[part]     <= (ACC_W'(w1_s5[part]) <<< (FRAC_W - 2)) + ACC_W'(r2[part]);
-      s2[part]     <= (ACC_W'(w2_s5[part]) <<< (FRAC_W - 2)) - ACC_W'(r2[part]);
+      sum_s5[part] <= sum_s4[part];
+      s1[part]     <= (ACC_W'(w1[part]) <<< (FRAC_W - 2)) + ACC_W'(r2[part]);
+      s2[part]     <= (ACC_W'(w2[part]) <<< (FRAC_W - 2)) - ACC_W'(r2[part]);
       v1[part]     <= v1_part[part] + ACC_W'(r3[part]);
       v2[part]     <= v2_part[part] + ACC_W'(r3[part]);
     end
@@ -233,8 +231,8 @@ module aq_xf_wino5 #(
   // ---------------------------------------------------------------------------
   // X1, X4 = s1 -+ j v1 and X2, X3 = s2 -+ j v2
   always_ff @(posedge clk) begin
-    out_re[0] <= OUT_W'(sum_s6[RE]) <<< FRAC_W;
-    out_im[0] <= OUT_W'(sum_s6[IM]) <<< FRAC_W;
+    out_re[0] <= OUT_W'(sum_s5[RE]) <<< FRAC_W;
+    out_im[0] <= OUT_W'(sum_s5[IM]) <<< FRAC_W;
     out_re[1] <= OUT_W'(s1[RE]) + OUT_W'(v1[IM]);
     out_im[1] <= OUT_W'(s1[IM]) - OUT_W'(v1[RE]);
     out_re[4] <= OUT_W'(s1[RE]) - OUT_W'(v1[IM]);

@@ -59,10 +59,6 @@ module aq_xf_wino8 #(
   logic signed [PRODUCT_W-1:0] q[2];
 
   logic signed [W3-1:0] even_s5[2][4];
-  logic signed [W1-1:0] b0_s5[2];
-  logic signed [W1-1:0] b2_s5[2];
-
-  logic signed [W3-1:0] even_s6[2][4];
   logic signed [ACC_W-1:0] h0[2];
   logic signed [ACC_W-1:0] h1[2];
   logic signed [ACC_W-1:0] k0[2];
@@ -120,54 +116,57 @@ module aq_xf_wino8 #(
   always_ff @(posedge clk) begin
     even_s4 <= even_s3;
     even_s5 <= even_s4;
-    even_s6 <= even_s5;
     b0_s4   <= b0_s3;
     b2_s4   <= b2_s3;
-    b0_s5   <= b0_s4;
-    b2_s5   <= b2_s4;
   end
 
   // ---------------------------------------------------------------------------
   // Odd outputs
   // ---------------------------------------------------------------------------
   for (genvar part = 0; part < 2; part++) begin : g_part
-    aq_xf_mul #(
-        .DATA_W(W2),
+    aq_mul #(
+        .A_W   (W2),
+        .B_W   (COEF_W),
         .DROP_W(COEF_FRAC - FRAC_W),
         .OUT_W (PRODUCT_W)
     ) u_mul_f (
-        .clk        (clk),
-        .in_data    (f[part]),
-        .in_coef    (COEF_HALF_ROOT2),
-        .out_product(p[part])
+        .clk            (clk),
+        .in_a           (f[part]),
+        .in_b           (COEF_HALF_ROOT2),
+        .in_bypass      (1'b0),
+        .in_bypass_value('0),
+        .out_product    (p[part])
     );
 
-    aq_xf_mul #(
-        .DATA_W(W2),
+    aq_mul #(
+        .A_W   (W2),
+        .B_W   (COEF_W),
         .DROP_W(COEF_FRAC - FRAC_W),
         .OUT_W (PRODUCT_W)
     ) u_mul_g (
-        .clk        (clk),
-        .in_data    (g[part]),
-        .in_coef    (COEF_HALF_ROOT2),
-        .out_product(q[part])
+        .clk            (clk),
+        .in_a           (g[part]),
+        .in_b           (COEF_HALF_ROOT2),
+        .in_bypass      (1'b0),
+        .in_bypass_value('0),
+        .out_product    (q[part])
     );
   end
 
   always_ff @(posedge clk) begin
     for (int part = 0; part < 2; part++) begin
-      h0[part] <= (ACC_W'(b0_s5[part]) <<< FRAC_W) + ACC_W'(p[part]);
-      h1[part] <= (ACC_W'(b0_s5[part]) <<< FRAC_W) - ACC_W'(p[part]);
-      k0[part] <= (ACC_W'(b2_s5[part]) <<< FRAC_W) + ACC_W'(q[part]);
-      k1[part] <= (ACC_W'(b2_s5[part]) <<< FRAC_W) - ACC_W'(q[part]);
+      h0[part] <= (ACC_W'(b0_s4[part]) <<< FRAC_W) + ACC_W'(p[part]);
+      h1[part] <= (ACC_W'(b0_s4[part]) <<< FRAC_W) - ACC_W'(p[part]);
+      k0[part] <= (ACC_W'(b2_s4[part]) <<< FRAC_W) + ACC_W'(q[part]);
+      k1[part] <= (ACC_W'(b2_s4[part]) <<< FRAC_W) - ACC_W'(q[part]);
     end
   end
 
   // X1, X7 = h0 -+ j k0 and X3, X5 = h1 +- j k1
   always_ff @(posedge clk) begin
     for (int n = 0; n < 4; n++) begin
-      out_re[2*n] <= OUT_W'(even_s6[RE][n]) <<< FRAC_W;
-      out_im[2*n] <= OUT_W'(even_s6[IM][n]) <<< FRAC_W;
+      out_re[2*n] <= OUT_W'(even_s5[RE][n]) <<< FRAC_W;
+      out_im[2*n] <= OUT_W'(even_s5[IM][n]) <<< FRAC_W;
     end
     out_re[1] <= OUT_W'(h0[RE]) + OUT_W'(k0[IM]);
     out_im[1] <= OUT_W'(h0[IM]) - OUT_W'(k0[RE]);

@@ -14,9 +14,9 @@ VERILATOR ?= verilator
 RTL := \
 	$(ROOT)/rtl/lint/aq_lint.vlt \
 	$(ROOT)/rtl/pkg/aq_pkg.sv \
+	$(ROOT)/rtl/common/aq_mul.sv \
 	$(ROOT)/rtl/transform/aq_xf_delay.sv \
 	$(ROOT)/rtl/transform/aq_xf_kernel_pipe.sv \
-	$(ROOT)/rtl/transform/aq_xf_mul.sv \
 	$(ROOT)/rtl/transform/aq_xf_round.sv \
 	$(ROOT)/rtl/transform/aq_xf_cmul.sv \
 	$(ROOT)/rtl/transform/aq_xf_twiddle_rom.sv \

@@ -1,5 +1,5 @@
 // =============================================================================
-// aq_xf_unit_harness.sv  Bit-exact checks of the multiplier and rounder
+// aq_xf_unit_harness.sv  Bit-exact checks of the rounder
 // =============================================================================
 
 module aq_xf_unit_harness #(
@@ -10,38 +10,16 @@ module aq_xf_unit_harness #(
     output int   errors
 );
 
-  import aq_pkg::COEF_W;
   import aq_pkg::DATA_W;
   import aq_pkg::SHIFT_W;
 
-  localparam int MUL_LATENCY = 3;
   localparam int ROUND_LATENCY = 2;
   localparam int MAX_REPORTS = 10;
-
-  // Multiplier configurations as the kernels use them
-  localparam int MUL_A_W = 28;
-  localparam int MUL_A_DROP = 15;
-  localparam int MUL_B_W = 20;
-  localparam int MUL_B_DROP = 10;
-  localparam int MUL_C_W = 22;
-  localparam int MUL_C_DROP = 18;
 
   localparam int ROUND_A_W = 32;
   localparam int ROUND_A_FRAC = 7;
   localparam int ROUND_B_W = 29;
   localparam int ROUND_B_FRAC = 5;
-
-  localparam int MUL_A_OUT = MUL_A_W + COEF_W - MUL_A_DROP;
-  localparam int MUL_B_OUT = MUL_B_W + COEF_W - MUL_B_DROP;
-  localparam int MUL_C_OUT = MUL_C_W + COEF_W - MUL_C_DROP;
-
-  logic signed [COEF_W-1:0] coef;
-  logic signed [MUL_A_W-1:0] data_a;
-  logic signed [MUL_B_W-1:0] data_b;
-  logic signed [MUL_C_W-1:0] data_c;
-  logic signed [MUL_A_OUT-1:0] product_a;
-  logic signed [MUL_B_OUT-1:0] product_b;
-  logic signed [MUL_C_OUT-1:0] product_c;
 
   logic signed [ROUND_A_W-1:0] value_a;
   logic signed [ROUND_B_W-1:0] value_b;
@@ -51,9 +29,6 @@ module aq_xf_unit_harness #(
   logic clip_a;
   logic clip_b;
 
-  longint expected_a[MUL_LATENCY+1];
-  longint expected_b[MUL_LATENCY+1];
-  longint expected_c[MUL_LATENCY+1];
   longint expected_round_a[ROUND_LATENCY+1];
   longint expected_round_b[ROUND_LATENCY+1];
   bit expected_clip_a[ROUND_LATENCY+1];
@@ -67,36 +42,6 @@ module aq_xf_unit_harness #(
   // ---------------------------------------------------------------------------
   // Units under test
   // ---------------------------------------------------------------------------
-  aq_xf_mul #(
-      .DATA_W(MUL_A_W),
-      .DROP_W(MUL_A_DROP)
-  ) u_mul_a (
-      .clk        (clk),
-      .in_data    (data_a),
-      .in_coef    (coef),
-      .out_product(product_a)
-  );
-
-  aq_xf_mul #(
-      .DATA_W(MUL_B_W),
-      .DROP_W(MUL_B_DROP)
-  ) u_mul_b (
-      .clk        (clk),
-      .in_data    (data_b),
-      .in_coef    (coef),
-      .out_product(product_b)
-  );
-
-  aq_xf_mul #(
-      .DATA_W(MUL_C_W),
-      .DROP_W(MUL_C_DROP)
-  ) u_mul_c (
-      .clk        (clk),
-      .in_data    (data_c),
-      .in_coef    (coef),
-      .out_product(product_c)
-  );
-
   aq_xf_round #(
       .IN_W  (ROUND_A_W),
       .FRAC_W(ROUND_A_FRAC)
@@ -144,10 +89,6 @@ module aq_xf_unit_harness #(
     return value;
   endfunction
 
-  function automatic longint product_reference(input longint a, input longint b, input int drop);
-    return (a * b + (64'sd1 <<< (drop - 1))) >>> drop;
-  endfunction
-
   // value / 2^(shift + frac), half to even, then clipped to DATA_W bits
   function automatic longint round_reference(input longint value, input int amount,
                                              output bit clip);
@@ -184,10 +125,6 @@ module aq_xf_unit_harness #(
   // Stimulus and compare
   // ---------------------------------------------------------------------------
   initial begin
-    longint a;
-    longint b;
-    longint c;
-    longint w;
     longint v_a;
     longint v_b;
     int s;
@@ -199,18 +136,9 @@ module aq_xf_unit_harness #(
     ties     = 0;
     clips    = 0;
     finished = 1'b0;
-    coef     = '0;
-    data_a   = '0;
-    data_b   = '0;
-    data_c   = '0;
     value_a  = '0;
     value_b  = '0;
     shift    = '0;
-    for (int i = 0; i <= MUL_LATENCY; i++) begin
-      expected_a[i] = 0;
-      expected_b[i] = 0;
-      expected_c[i] = 0;
-    end
     for (int i = 0; i <= ROUND_LATENCY; i++) begin
       expected_round_a[i] = 0;
       expected_round_b[i] = 0;
@@ -222,17 +150,6 @@ module aq_xf_unit_harness #(
       @(posedge clk);
       cycle++;
 
-      if (cycle > MUL_LATENCY + 1) begin
-        if (longint'(product_a) != expected_a[MUL_LATENCY]) begin
-          report($sformatf("mul a %0d, expected %0d", product_a, expected_a[MUL_LATENCY]));
-        end
-        if (longint'(product_b) != expected_b[MUL_LATENCY]) begin
-          report($sformatf("mul b %0d, expected %0d", product_b, expected_b[MUL_LATENCY]));
-        end
-        if (longint'(product_c) != expected_c[MUL_LATENCY]) begin
-          report($sformatf("mul c %0d, expected %0d", product_c, expected_c[MUL_LATENCY]));
-        end
-      end
       if (cycle > ROUND_LATENCY + 1) begin
         if (longint'($signed(
                 rounded_a
@@ -262,29 +179,12 @@ module aq_xf_unit_harness #(
         end
       end
 
-      for (int i = MUL_LATENCY; i > 0; i--) begin
-        expected_a[i] = expected_a[i-1];
-        expected_b[i] = expected_b[i-1];
-        expected_c[i] = expected_c[i-1];
-      end
       for (int i = ROUND_LATENCY; i > 0; i--) begin
         expected_round_a[i] = expected_round_a[i-1];
         expected_round_b[i] = expected_round_b[i-1];
         expected_clip_a[i]  = expected_clip_a[i-1];
         expected_clip_b[i]  = expected_clip_b[i-1];
       end
-
-      a = random_signed(MUL_A_W);
-      b = random_signed(MUL_B_W);
-      c = random_signed(MUL_C_W);
-      w = random_signed(COEF_W);
-      expected_a[0] = product_reference(a, w, MUL_A_DROP);
-      expected_b[0] = product_reference(b, w, MUL_B_DROP);
-      expected_c[0] = product_reference(c, w, MUL_C_DROP);
-      data_a <= MUL_A_W'(a);
-      data_b <= MUL_B_W'(b);
-      data_c <= MUL_C_W'(c);
-      coef   <= COEF_W'(w);
 
       // Shifts over the whole code range, values scaled so that every shift
       // sees both clipped and in-range results
@@ -310,8 +210,8 @@ module aq_xf_unit_harness #(
     if (ties == 0 || clips == 0) begin
       report($sformatf("stimulus reached %0d ties and %0d clips", ties, clips));
     end
-    $display("UNITS aq_xf_mul and aq_xf_round cycles=%0d ties=%0d clips=%0d errors=%0d", cycle,
-             ties, clips, errors);
+    $display("UNITS aq_xf_round cycles=%0d ties=%0d clips=%0d errors=%0d", cycle, ties, clips,
+             errors);
     finished = 1'b1;
   end
 

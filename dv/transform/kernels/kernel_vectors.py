@@ -46,18 +46,19 @@ KERNELS = {
 }
 
 # Worst intermediate rounding error of one output component, in units of the
-# unshifted result. Every product is rounded half up to 5 fraction bits
-# (error <= 2^-6) or, after a twiddle, to 7 fraction bits (error <= 2^-8).
+# unshifted result. Every constant product is rounded half up to 5 fraction
+# bits (error <= 2^-6), and a twiddle multiply rounds each component, the sum
+# of its two products, once to 7 fraction bits (error <= 2^-8).
 #   r5:  3 products reach a Winograd output, which the twiddle scales by at
-#        most |re| + |im| <= sqrt(2), and 2 twiddle products are added
+#        most |re| + |im| <= sqrt(2), and the twiddle multiply rounds once
 #   p8:  2 products per odd output
 #   p16: 5 products per odd output (rotations of z1 and z3 take 2 each)
-#   p2:  2 twiddle products
+#   p2:  one twiddle rounding
 ROUNDING_BOUND = {
-    "r5": 3 * 2.0**-6 * math.sqrt(2.0) + 2 * 2.0**-8,
+    "r5": 3 * 2.0**-6 * math.sqrt(2.0) + 2.0**-8,
     "p8": 2 * 2.0**-6,
     "p16": 5 * 2.0**-6,
-    "p2": 2 * 2.0**-8,
+    "p2": 2.0**-8,
 }
 
 # Slack for float64 evaluation of values below 2^30

@@ -14,13 +14,13 @@ The testbench drives the following instances, each from its own stimulus file.
 
 | Instance | Module | Parameters | Latency (cycles) |
 |---|---|---|---|
-| r5_25 | aq_xf_r5 | N2 = 25 | 15 |
-| r5_125 | aq_xf_r5 | N2 = 125 | 15 |
-| r5_625 | aq_xf_r5 | N2 = 625 | 15 |
-| p8 | aq_xf_p8 | | 10 |
-| p16 | aq_xf_p16 | | 12 |
-| p2 | aq_xf_p2 | | 10 |
-| units | aq_xf_mul, aq_xf_round | three multiplier and two rounder sizes | 3 (multiplier), 2 (rounder) |
+| r5_25 | aq_xf_r5 | N2 = 25 | 11 |
+| r5_125 | aq_xf_r5 | N2 = 125 | 11 |
+| r5_625 | aq_xf_r5 | N2 = 625 | 11 |
+| p8 | aq_xf_p8 | | 9 |
+| p16 | aq_xf_p16 | | 11 |
+| p2 | aq_xf_p2 | | 7 |
+| units | aq_xf_round | two rounder sizes | 2 |
 
 The kernels carry a 16-bit tag, set to the beat number. The bound checker `aq_xf_kernel_chk` is compiled in, so its assertions run as well.
 
@@ -47,14 +47,16 @@ Every output component is compared with three float64 references. An output that
 
 | Kernel | E (LSB of the unshifted result) | Rounded products per output component |
 |---|---|---|
-| r5 | 3 x 2^-6 x sqrt(2) + 2 x 2^-8 = 0.074 | 3 at 5 fraction bits, scaled by the twiddle, then 2 at 7 fraction bits |
+| r5 | 3 x 2^-6 x sqrt(2) + 2^-8 = 0.070 | 3 at 5 fraction bits, scaled by the twiddle, then the twiddle sum once at 7 fraction bits |
 | p8 | 2 x 2^-6 = 0.031 | 2 at 5 fraction bits |
 | p16 | 5 x 2^-6 = 0.078 | 5 at 5 fraction bits |
-| p2 | 2 x 2^-8 = 0.008 | 2 at 7 fraction bits |
+| p2 | 2^-8 = 0.004 | the twiddle sum once at 7 fraction bits |
+
+The twiddle multiply forms each component as the sum of its two products and rounds that sum once, so a twiddle adds one rounding of 2^-8 to the bound. The constant multiplies round each product on its own.
 
 out_sat must be high when the constant model puts a component beyond the clip boundary by more than E / 2^s, and low when every component lies inside it by more than E / 2^s. The few beats in between are counted as undecided. Each kernel must produce its outputs in input order at one fixed latency, drop exactly the beats that were in flight at the reset, and keep a back-to-back run of at least 1,000 beats. Every kernel must also reach at least one exact rounding tie and one clip.
 
-The unit harness compares aq_xf_mul and aq_xf_round, bit for bit, with 64-bit integer references for 200,000 random operands, one in eight of them an extreme code, and with every shift code. One rounder input in four is placed on an exact tie.
+The unit harness compares aq_xf_round, bit for bit, with a 64-bit integer reference for 200,000 random inputs, one in eight of them an extreme code, and with every shift code. One input in four is placed on an exact tie. The shared multiplier aq_mul, which every kernel multiply uses, has a unit test of its own outside this testbench.
 
 ## 5 Results
 
@@ -63,10 +65,10 @@ The figures below were measured by `make -C dv/transform/kernels test`. The wors
 | Instance | Worst error (LSB) | At shift 0 | Full scale at shift g | Against the 18-bit-constant model |
 |---|---|---|---|---|
 | r5_25 | 3.025 | 1.556 | 1.595 | 0.543 |
-| r5_125 | 2.102 | 1.484 | 1.546 | 0.543 |
-| r5_625 | 2.607 | 1.705 | 1.756 | 0.548 |
+| r5_125 | 2.102 | 1.484 | 1.546 | 0.533 |
+| r5_625 | 2.607 | 1.705 | 1.756 | 0.537 |
 | p8 | 0.873 | 0.631 | 0.603 | 0.528 |
 | p16 | 1.235 | 0.695 | 0.710 | 0.555 |
-| p2 | 1.626 | 1.329 | 1.128 | 0.507 |
+| p2 | 1.626 | 1.329 | 1.128 | 0.504 |
 
-The errors above 1 LSB against the exact DFT come from the 18-bit twiddles, whose components carry up to 2^-18 of error, so a result whose magnitude approaches the output range can be off by a few LSB for this reason alone. Against the model with the same constants every kernel stays within 0.56 LSB, which is the final rounding plus less than 0.06 LSB of intermediate rounding. A negative shift multiplies the intermediate rounding error by 2^-s, so left-shifted results are compared in LSB of the unshifted result, where the worst error measured is 0.614 LSB (r5_25).
+The errors above 1 LSB against the exact DFT come from the 18-bit twiddles, whose components carry up to 2^-18 of error, so a result whose magnitude approaches the output range can be off by a few LSB for this reason alone. Against the model with the same constants every kernel stays within 0.56 LSB, which is the final rounding plus less than 0.06 LSB of intermediate rounding. A negative shift multiplies the intermediate rounding error by 2^-s, so left-shifted results are compared in LSB of the unshifted result, where the worst error measured is 0.633 LSB (r5_125).
