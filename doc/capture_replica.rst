@@ -190,8 +190,9 @@ read through writes and idle clocks, as in the behavioral model, which
 delays its read register by two clocks.
 
 The split removes the macro outputs from the paths to the port, but it has
-not yet been shown to close the capture at 600 MHz in layout. The README
-keeps the layout figures of the capture.
+not yet been shown to close the capture at 600 MHz in layout. Anticosti-ACQ
+implementation and sign-off, section 4.6, keeps the layout figures of the
+capture.
 
 2.6 Ports
 ---------

@@ -46,7 +46,11 @@ in two-flop synchronizers behind ``aq_sync``. Table 1 lists the units.
 Units are connected through SystemVerilog interfaces with modports. The top
 level ``aq_top`` has flat ports. Shared pieces are the package ``aq_pkg``,
 the RAM wrappers ``aq_ram_sp`` and ``aq_ram_1r1w``, ``aq_sync``,
-``aq_fifo`` and ``aq_async_fifo``.
+``aq_fifo``, ``aq_async_fifo`` and the multiplier ``aq_mul``. Every product
+of the datapath (transform kernels and twiddles, store conjugate products,
+detect power, floor and ratio, replica wipe-off) is an ``aq_mul``, which
+spans two register stages from its operand registers to its product
+register. A sum of two products is folded into its carry-save tree.
 
 3. Dataflow
 ===========

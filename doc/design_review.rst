@@ -10,7 +10,8 @@ only the requirements and the plan. They worked concrete cases through it,
 recomputed its budgets, and reported faults with their failing cases. A second
 review of the plan added cases 14 to 16. Table 1 keeps each finding with its
 severity, the fix now in the design, and the test or run that covers it. The
-state of each covering test is in the README.
+state of each covering test is in the README and the verification
+documents.
 
 .. table:: Table 1. Review findings
 

@@ -15,8 +15,7 @@ interface specification, in both builds, and no known data corruption or
 hang. It is not a release. A release also needs a passing `make pnr` on every
 unit, whole or through partitions that together hold all of its logic, and
 some partitions still fail or have no routed result while some logic is in no
-partition (Anticosti-ACQ implementation and sign-off, `doc/implementation.rst`,
-section 4).
+partition (Anticosti-ACQ implementation and sign-off, section 4).
 
 ## Block diagram
 
