@@ -221,11 +221,14 @@ of its cell.
 
 Because there is only one exponent per slot, every stored word of the slot
 is realigned during the read-modify-write of the block, before any word is
-written with the new exponent. The pipeline is nine stages deep. The power
-takes four stages and its alignment two, the sum and the saturation one each,
-and the write-back the last. The banks are read in stage 2 and written in
-stage 9, and the next block starts only after ``ctl.ready``, which waits for
-the pipeline to drain, so a read never meets a pending write of the block
+written with the new exponent. The pipeline is seven stages deep after the
+registered beat. The power is one aq_mul with two terms and takes two
+stages, its alignment two, the sum and the saturation one each, and the
+write-back the last. The bank address and enable registers are loaded from
+the arriving beat together with the power operands, so the banks are read in
+stage 0 and the stored word meets the power in stage 2. The banks are written
+in stage 7, and the next block starts only after ``ctl.ready``, which waits
+for the pipeline to drain, so a read never meets a pending write of the block
 before. The bound checker asserts this.
 
 3.3 Lane lists and the exact second peak
@@ -302,7 +305,9 @@ of Table 4, which stay valid with ``ctl.result_valid`` until the next
 
 The floor is computed from the job sum, cut to its top 24 bits, times the
 constant round(2^R / (42 N)) of 18 bits, where R = 17 + ceil(log2(42 N)). The
-relative error of the constant and the cut is below 2^-17.
+relative error of the constant and the cut is below 2^-17. This product and
+the product of the ratio and the floor mantissa are exact, and each takes two
+stages in aq_mul.
 
 When all values are zero the tie rules give peak cell 0, peak index 0 and
 second index E + 1. When EXP would be below -128, it is held at -128 and the
@@ -354,16 +359,19 @@ abandoned at any point.
 ---------------------
 
 Detect alone, in the narrowband build, meets the 1,666 ps clock after
-synthesis on ASAP7 at the slow corner, with a worst setup slack of 558 ps and
+synthesis on ASAP7 at the slow corner, with a worst setup slack of 418 ps and
 no failing endpoint (``make synth SYN_TOP=aq_detect_flat
 SYN_FLIST=syn/aq_syn_units.f SYN_PARAMS="WIDEBAND=0"``, through the flat-port
 shell ``rtl/lint/aq_detect_flat.sv``). Nets are not buffered before
 placement, which is why the lanes, banks and lists drive wide loads from
 register copies. The wideband detect has been synthesized alone only at the
-reduced size 32 x 25, with a worst setup slack of 455 ps (``make synth
+reduced size 32 x 25, with a worst setup slack of 378 ps (``make synth
 SYN_TOP=aq_detect_flat SYN_FLIST=syn/aq_syn_units.f SYN_PARAMS="WIDEBAND=1
 R5_DIGITS=2"``), and at full size only within the wideband ``aq_top``
-(``make synth SYN_BUILD=wb``).
+(``make synth SYN_BUILD=wb``). In both runs the worst path goes from the
+``xf_out_exp`` port, with the default input delay of 40 % of the cycle, through
+the block exponent and gap adders. In ``aq_top`` that port is driven straight
+from the exponent register of the transform.
 
 4. Verification
 ===============
@@ -414,8 +422,8 @@ float64 search over the jobs compared.
    Peak relative error              5.4e-6         2.7e-6         6.1e-8        7.6e-8
    Floor relative error             1.7e-6         3.2e-6         1.2e-6        1.2e-6
    Peak-to-floor error (dB)         2.3e-5         1.4e-5         5.1e-6        4.9e-6
-   job_finish to result_valid       58 clocks      47 clocks      58 clocks     47 clocks
-   xf.done to ctl.ready, at most    20 clocks      15 clocks      20 clocks     15 clocks
+   job_finish to result_valid       54 clocks      43 clocks      54 clocks     43 clocks
+   xf.done to ctl.ready, at most    18 clocks      13 clocks      18 clocks     13 clocks
    ===============================  =============  =============  ============  ============
 
 The saturation bits of the spectrum store have a testbench of their own,

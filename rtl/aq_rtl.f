@@ -68,7 +68,6 @@ rtl/detect/aq_detect.sv
 rtl/detect/aq_detect_cell_sum.sv
 rtl/detect/aq_detect_lane.sv
 rtl/detect/aq_detect_merge.sv
-rtl/detect/aq_detect_mult.sv
 rtl/detect/aq_detect_result.sv
 rtl/detect/aq_detect_rshift.sv
 rtl/detect/aq_detect_scale.sv

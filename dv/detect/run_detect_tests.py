@@ -549,7 +549,8 @@ def sources():
              REPO / "rtl" / "if" / "aq_xform_ctl_if.sv",
              REPO / "rtl" / "if" / "aq_detect_ctl_if.sv",
              REPO / "rtl" / "common" / "aq_ram_1r1w.sv",
-             REPO / "rtl" / "common" / "aq_ram_1r1w_chk.sv"]
+             REPO / "rtl" / "common" / "aq_ram_1r1w_chk.sv",
+             REPO / "rtl" / "common" / "aq_mul.sv"]
     files += sorted(DETECT_RTL.glob("*.sv"))
     files.append(REPO / "dv" / "detect" / "tb_detect.sv")
     for path in files:

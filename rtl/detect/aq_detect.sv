@@ -143,40 +143,44 @@ module aq_detect
   // Block exponent and alignment shifts
   // ---------------------------------------------------------------------------
   // The first beat's out_exp gives the block exponent 2 out_exp + POWER_SHIFT.
-  // The shifts are ready four clocks later, and each lane registers its own
-  // copy before that beat reaches its alignment stage.
-  logic        [         3:1] param_step;
-  logic signed [   EXP_W-1:0] out_exp;
+  // The shifts are ready two clocks later, and each lane registers its own
+  // copy before that beat reaches its alignment stage. The gap is therefore
+  // formed from xf.out_exp in the cycle of the first beat, against the slot
+  // exponent taken with the context.
+  logic                       param_step;
+  logic signed [  XEXP_W-1:0] next_block_exp;
   logic signed [  XEXP_W-1:0] block_exp;
   logic signed [  XEXP_W-1:0] acc_exp;
   logic signed [    XEXP_W:0] exp_gap;
   logic        [AMOUNT_W-1:0] power_shift;
   logic        [AMOUNT_W-1:0] acc_shift;
   logic signed [  XEXP_W-1:0] stream_exp;
-  logic signed [  XEXP_W-1:0] exp_table   [ACC_CELLS];
+  logic signed [  XEXP_W-1:0] exp_table      [ACC_CELLS];
   logic        [    XEXP_W:0] power_gap;
 
-  assign param_busy = |param_step;
-  assign power_gap  = (XEXP_W + 1)'(POWER_SHIFT) - exp_gap;
+  assign param_busy     = param_step;
+  assign power_gap      = (XEXP_W + 1)'(POWER_SHIFT) - exp_gap;
+  assign next_block_exp = 2 * XEXP_W'(xf.out_exp) + XEXP_W'(POWER_SHIFT);
 
   always_ff @(posedge clk) begin
     if (!rst_n || ctl.job_start) begin
-      param_step <= '0;
+      param_step <= 1'b0;
     end else begin
-      param_step <= {param_step[2:1], first_beat};
+      param_step <= first_beat;
     end
   end
 
   always_ff @(posedge clk) begin
-    if (first_beat) out_exp <= xf.out_exp;
-    if (param_step[1]) begin
-      block_exp <= 2 * XEXP_W'(out_exp) + XEXP_W'(POWER_SHIFT);
+    if (ctl.context_valid) begin
       for (int slot = 0; slot < ACC_CELLS; slot++) begin
-        if (acc_slot == ACC_SLOT_W'(slot)) acc_exp <= exp_table[slot];
+        if (ctl.acc_slot == ACC_SLOT_W'(slot)) acc_exp <= exp_table[slot];
       end
     end
-    if (param_step[2]) exp_gap <= (XEXP_W + 1)'(block_exp) - (XEXP_W + 1)'(acc_exp);
-    if (param_step[3]) begin
+    if (first_beat) begin
+      block_exp <= next_block_exp;
+      exp_gap   <= (XEXP_W + 1)'(next_block_exp) - (XEXP_W + 1)'(acc_exp);
+    end
+    if (param_step) begin
       if (first || exp_gap >= 0) begin
         power_shift <= AMOUNT_W'(POWER_SHIFT);
         acc_shift   <= (first || exp_gap > GAP_MAX) ? AMOUNT_MAX : AMOUNT_W'(exp_gap);
@@ -192,7 +196,7 @@ module aq_detect
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       for (int slot = 0; slot < ACC_CELLS; slot++) exp_table[slot] <= '0;
-    end else if (param_step[3] && !last) begin
+    end else if (param_step && !last) begin
       for (int slot = 0; slot < ACC_CELLS; slot++) begin
         if (acc_slot == ACC_SLOT_W'(slot)) begin
           exp_table[slot] <= (first || exp_gap >= 0) ? block_exp : acc_exp;
@@ -243,6 +247,8 @@ module aq_detect
         .last       (last),
         .power_shift(power_shift),
         .acc_shift  (acc_shift),
+        .read_valid (beat),
+        .read_index (lane.index),
         .in_valid   (in_valid),
         .in_index   (in_index),
         .in_re      (in_re[lane_number]),

@@ -22,6 +22,10 @@ module aq_detect_lane
     input logic [AMOUNT_W-1:0] power_shift,
     input logic [AMOUNT_W-1:0] acc_shift,
 
+    // lane beat a clock ahead of its register, for the bank read
+    input logic               read_valid,
+    input logic [INDEX_W-1:0] read_index,
+
     // registered lane beat
     input logic                      in_valid,
     input logic        [INDEX_W-1:0] in_index,
@@ -37,20 +41,7 @@ module aq_detect_lane
 );
 
   localparam int SQUARE_W = 2 * DATA_W;
-  localparam int STAGES = 9;
-
-  // x = high 2^LOW_W + low, with the low part unsigned, so that
-  // x^2 = high^2 2^(2 LOW_W) + high low 2^(LOW_W + 1) + low^2.
-  localparam int LOW_W = DATA_W / 2;
-  localparam int HIGH_W = DATA_W - LOW_W;
-  localparam int OUTER_W = 2 * HIGH_W - 1;
-  localparam int INNER_W = 2 * LOW_W;
-  localparam int CROSS_W = HIGH_W + LOW_W;
-  localparam int CROSS_SHIFT = LOW_W + 1;
-  localparam int SPLIT = 2 * LOW_W;
-  localparam int CROSS_LOW_W = SPLIT - CROSS_SHIFT;
-  localparam int LOW_PART_W = INNER_W + 2;
-  localparam int HIGH_PART_W = SQUARE_W - SPLIT + 1;
+  localparam int STAGES = 7;
 
   // Each bank holds up to 1,024 words of one accumulator slot, eight register
   // file macros on ASAP7, so that one address register drives few macros
@@ -72,9 +63,11 @@ module aq_detect_lane
   // ---------------------------------------------------------------------------
   // Control pipeline
   // ---------------------------------------------------------------------------
-  // Stages 1 to 4 form the power, 5 and 6 align it. The banks are read in
-  // stage 2, the word is selected in stage 3 and registered for stage 4, and
-  // aligned in 5 and 6. Stage 7 adds, 8 saturates and 9 writes back.
+  // Stages 1 and 2 form the power, 3 and 4 align it. The bank address and
+  // enable registers load from the arriving beat beside the power operands,
+  // so the banks are read in stage 0, the word is selected in stage 1 and
+  // registered for stage 2, where it meets the power. Stage 5 adds, 6
+  // saturates and 7 writes back.
   //
   // Every lane keeps its own copy of the control and index registers. The
   // keep attribute stops synthesis from merging the identical copies of the
@@ -99,78 +92,25 @@ module aq_detect_lane
   assign busy = |valid;
 
   // ---------------------------------------------------------------------------
-  // Power, stage 1: partial products
+  // Power, stages 1 and 2
   // ---------------------------------------------------------------------------
-  logic signed [ HIGH_W-1:0] re_high;
-  logic signed [    LOW_W:0] re_low;
-  logic signed [ HIGH_W-1:0] im_high;
-  logic signed [    LOW_W:0] im_low;
-  logic        [OUTER_W-1:0] re_outer;
-  logic        [INNER_W-1:0] re_inner;
-  logic signed [CROSS_W-1:0] re_cross;
-  logic        [OUTER_W-1:0] im_outer;
-  logic        [INNER_W-1:0] im_inner;
-  logic signed [CROSS_W-1:0] im_cross;
+  // The sum is at most 2^39, so the 40-bit result is exact as an unsigned word
+  logic [SQUARE_W-1:0] power;
 
-  assign re_high = in_re[DATA_W-1:LOW_W];
-  assign re_low  = {1'b0, in_re[LOW_W-1:0]};
-  assign im_high = in_im[DATA_W-1:LOW_W];
-  assign im_low  = {1'b0, in_im[LOW_W-1:0]};
-
-  // The square of the high part is at most 2^(2 HIGH_W - 2), so it is kept
-  // without a sign bit
-  always_ff @(posedge clk) begin
-    re_outer <= OUTER_W'(OUTER_W'(re_high) * OUTER_W'(re_high));
-    re_inner <= INNER_W'(in_re[LOW_W-1:0]) * INNER_W'(in_re[LOW_W-1:0]);
-    re_cross <= CROSS_W'(re_high) * CROSS_W'(re_low);
-    im_outer <= OUTER_W'(OUTER_W'(im_high) * OUTER_W'(im_high));
-    im_inner <= INNER_W'(in_im[LOW_W-1:0]) * INNER_W'(in_im[LOW_W-1:0]);
-    im_cross <= CROSS_W'(im_high) * CROSS_W'(im_low);
-  end
-
-  // ---------------------------------------------------------------------------
-  // Power, stage 2: sums of like terms
-  // ---------------------------------------------------------------------------
-  logic        [OUTER_W:0] outer_sum;
-  logic        [INNER_W:0] inner_sum;
-  logic signed [CROSS_W:0] cross_sum;
-
-  always_ff @(posedge clk) begin
-    outer_sum <= (OUTER_W + 1)'(re_outer) + (OUTER_W + 1)'(im_outer);
-    inner_sum <= (INNER_W + 1)'(re_inner) + (INNER_W + 1)'(im_inner);
-    cross_sum <= (CROSS_W + 1)'(re_cross) + (CROSS_W + 1)'(im_cross);
-  end
-
-  // ---------------------------------------------------------------------------
-  // Power, stage 3: low and high parts
-  // ---------------------------------------------------------------------------
-  // The cross sum is cut at bit SPLIT of the power. The high part can be
-  // slightly negative until the carry of the low part is added, so it is
-  // taken modulo 2^HIGH_PART_W.
-  logic [ LOW_PART_W-1:0] low_part;
-  logic [HIGH_PART_W-1:0] high_part;
-  logic [HIGH_PART_W-1:0] cross_high;
-  logic [ LOW_PART_W-1:0] cross_low;
-
-  assign cross_high = HIGH_PART_W'(cross_sum >>> CROSS_LOW_W);
-  assign cross_low  = LOW_PART_W'({cross_sum[CROSS_LOW_W-1:0], {CROSS_SHIFT{1'b0}}});
-
-  always_ff @(posedge clk) begin
-    low_part  <= LOW_PART_W'(inner_sum) + cross_low;
-    high_part <= HIGH_PART_W'(outer_sum) + cross_high;
-  end
-
-  // ---------------------------------------------------------------------------
-  // Power, stage 4: carry into the high part
-  // ---------------------------------------------------------------------------
-  logic [SQUARE_W-SPLIT-1:0] high_total;
-  logic [      SQUARE_W-1:0] power;
-
-  assign high_total = (SQUARE_W - SPLIT)'(high_part + HIGH_PART_W'(low_part[LOW_PART_W-1:SPLIT]));
-
-  always_ff @(posedge clk) begin
-    power <= {high_total, low_part[SPLIT-1:0]};
-  end
+  aq_mul #(
+      .A_W   (DATA_W),
+      .B_W   (DATA_W),
+      .TERMS (2),
+      .DROP_W(0),
+      .OUT_W (SQUARE_W)
+  ) u_power (
+      .clk            (clk),
+      .in_a           ({in_im, in_re}),
+      .in_b           ({in_im, in_re}),
+      .in_bypass      (1'b0),
+      .in_bypass_value('0),
+      .out_product    (power)
+  );
 
   // ---------------------------------------------------------------------------
   // Accumulator banks
@@ -199,19 +139,19 @@ module aq_detect_lane
           read_enable[BANK]  <= 1'b0;
           write_enable[BANK] <= 1'b0;
         end else begin
-          read_enable[BANK] <= valid[1] && !first && slot_select[slot] && group_match(
-              index[1], group
+          read_enable[BANK] <= read_valid && !first && slot_select[slot] && group_match(
+              read_index, group
           );
-          write_enable[BANK] <= valid[8] && !last && slot_select[slot] && group_match(
-              index[8], group
+          write_enable[BANK] <= valid[6] && !last && slot_select[slot] && group_match(
+              index[6], group
           );
         end
       end
 
       (* keep *)
       always_ff @(posedge clk) begin
-        read_address  <= ADDR_W'(index[1][WORD_W-1:0]);
-        write_address <= ADDR_W'(index[8][WORD_W-1:0]);
+        read_address  <= ADDR_W'(read_index[WORD_W-1:0]);
+        write_address <= ADDR_W'(index[6][WORD_W-1:0]);
         write_data    <= total;
       end
 
@@ -297,7 +237,7 @@ module aq_detect_lane
     if (!rst_n || flush) begin
       saturated <= 1'b0;
     end else begin
-      saturated <= valid[7] && sum[ACC_W];
+      saturated <= valid[5] && sum[ACC_W];
     end
   end
 
@@ -310,13 +250,13 @@ module aq_detect_lane
     if (!rst_n || flush) begin
       out_valid <= 1'b0;
     end else begin
-      out_valid <= valid[8] && last;
+      out_valid <= valid[6] && last;
     end
   end
 
   (* keep *)
   always_ff @(posedge clk) begin
-    out_index <= index[8];
+    out_index <= index[6];
     out_value <= total;
   end
 

@@ -82,7 +82,7 @@ module aq_detect_result
   // ---------------------------------------------------------------------------
   // Step tokens
   // ---------------------------------------------------------------------------
-  localparam int STEPS = 15;
+  localparam int STEPS = 13;
 
   logic [STEPS:1] step;
 
@@ -140,17 +140,20 @@ module aq_detect_result
   // ---------------------------------------------------------------------------
   // Both factors are positive, so the two sign bits of the product stay zero
   /* verilator lint_off UNUSEDSIGNAL */
-  logic signed [PRODUCT_W+1:0] floor_product;
+  logic [PRODUCT_W+1:0] floor_product;
   /* verilator lint_on UNUSEDSIGNAL */
 
-  aq_detect_mult #(
-      .A_W(RECIP_W + 1),
-      .B_W(FLOOR_NORM_W + 1)
+  aq_mul #(
+      .A_W  (FLOOR_NORM_W + 1),
+      .B_W  (RECIP_W + 1),
+      .TERMS(1)
   ) u_floor_mult (
-      .clk    (clk),
-      .a      ((RECIP_W + 1)'(RECIPROCAL)),
-      .b      ({1'b0, floor_norm}),
-      .product(floor_product)
+      .clk            (clk),
+      .in_a           ({1'b0, floor_norm}),
+      .in_b           ((RECIP_W + 1)'(RECIPROCAL)),
+      .in_bypass      (1'b0),
+      .in_bypass_value('0),
+      .out_product    (floor_product)
   );
 
   // ---------------------------------------------------------------------------
@@ -168,7 +171,7 @@ module aq_detect_result
   assign peak_shift  = DELTA_W'(best_exp) - exp_record;
   assign floor_shift = floor_norm_exp - DELTA_W'(RECIP_SHIFT) - exp_record;
 
-  // Peak and second start at step 4, the floor at step 6 when its product is ready
+  // Peak and second start at step 4, the floor at step 5 when its product is ready
   aq_detect_scale #(
       .IN_W   (VALUE_W),
       .DELTA_W(DELTA_W)
@@ -196,7 +199,7 @@ module aq_detect_result
       .DELTA_W(DELTA_W)
   ) u_floor_scale (
       .clk    (clk),
-      .value  (PRODUCT_W'(unsigned'(floor_product))),
+      .value  (floor_product[PRODUCT_W-1:0]),
       .shift  (floor_shift),
       .mant   (floor_scaled),
       .clipped(floor_clipped)
@@ -210,33 +213,36 @@ module aq_detect_result
 
   // Both factors are positive, so the two sign bits of the product stay zero
   /* verilator lint_off UNUSEDSIGNAL */
-  logic signed [       RATIO_PRODUCT_W+1:0] ratio_product;
+  logic [       RATIO_PRODUCT_W+1:0] ratio_product;
   /* verilator lint_on UNUSEDSIGNAL */
-  logic        [       RATIO_PRODUCT_W-1:0] threshold;
-  logic        [       RATIO_PRODUCT_W-1:0] peak_scaled_up;
-  logic        [               POWER_W-1:0] peak_held;
-  logic        [               POWER_W-1:0] second_held;
-  logic        [               POWER_W-1:0] floor_held;
-  logic                                     clip_held;
-  logic                                     high_greater;
-  logic                                     high_equal;
-  logic                                     low_greater;
-  logic        [RATIO_PRODUCT_W-HALF_W-1:0] peak_high;
-  logic        [RATIO_PRODUCT_W-HALF_W-1:0] threshold_high;
+  logic [       RATIO_PRODUCT_W-1:0] threshold;
+  logic [       RATIO_PRODUCT_W-1:0] peak_scaled_up;
+  logic [               POWER_W-1:0] peak_held;
+  logic [               POWER_W-1:0] second_held;
+  logic [               POWER_W-1:0] floor_held;
+  logic                              clip_held;
+  logic                              high_greater;
+  logic                              high_equal;
+  logic                              low_greater;
+  logic [RATIO_PRODUCT_W-HALF_W-1:0] peak_high;
+  logic [RATIO_PRODUCT_W-HALF_W-1:0] threshold_high;
 
-  assign threshold      = RATIO_PRODUCT_W'(unsigned'(ratio_product));
+  assign threshold      = ratio_product[RATIO_PRODUCT_W-1:0];
   assign peak_scaled_up = RATIO_PRODUCT_W'({peak_held, 8'h00});
   assign peak_high      = peak_scaled_up[RATIO_PRODUCT_W-1:HALF_W];
   assign threshold_high = threshold[RATIO_PRODUCT_W-1:HALF_W];
 
-  aq_detect_mult #(
-      .A_W(RATIO_W + 1),
-      .B_W(POWER_W + 1)
+  aq_mul #(
+      .A_W  (POWER_W + 1),
+      .B_W  (RATIO_W + 1),
+      .TERMS(1)
   ) u_ratio_mult (
-      .clk    (clk),
-      .a      ({1'b0, ratio}),
-      .b      ({1'b0, floor_held}),
-      .product(ratio_product)
+      .clk            (clk),
+      .in_a           ({1'b0, floor_held}),
+      .in_b           ({1'b0, ratio}),
+      .in_bypass      (1'b0),
+      .in_bypass_value('0),
+      .out_product    (ratio_product)
   );
 
   always_ff @(posedge clk) begin
@@ -245,11 +251,11 @@ module aq_detect_result
       second_held <= second_scaled;
       clip_held   <= exp_over || peak_clipped || second_clipped;
     end
-    if (step[9]) begin
+    if (step[8]) begin
       floor_held <= floor_scaled;
       clip_held  <= clip_held || floor_clipped;
     end
-    if (step[13]) begin
+    if (step[11]) begin
       high_greater <= peak_high > threshold_high;
       high_equal   <= peak_high == threshold_high;
       low_greater  <= peak_scaled_up[HALF_W-1:0] > threshold[HALF_W-1:0];
@@ -268,7 +274,7 @@ module aq_detect_result
       detected    <= 1'b0;
       zero_power  <= 1'b0;
       clipped     <= 1'b0;
-    end else if (step[14]) begin
+    end else if (step[12]) begin
       zero_power <= zero;
       if (zero) begin
         power_exp   <= '0;
