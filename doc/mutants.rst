@@ -258,10 +258,10 @@ its own copy and took 2,107 s of wall time with two jobs.
    2   Transform  control   increment_to_decrement  aq_xf_walk.sv:133                    reduced         schema  killed
    3   Transform  control   stuck_at_zero           aq_xf_bank_xbar.sv:125               reduced         schema  killed
    4   Transform  control   invert_condition        aq_xf_compute.sv:215                 reset           schema  killed
-   5   Transform  datapath  stuck_at_zero           aq_xf_p16.sv:327                     reduced         schema  killed
-   6   Transform  datapath  add_to_subtract         aq_xf_p16.sv:187                     reduced         schema  killed
-   7   Transform  datapath  stuck_at_zero           aq_xf_r5.sv:168                      corners         schema  killed
-   8   Transform  datapath  widen_compare           aq_xf_r5.sv:132                      corners         schema  killed
+   5   Transform  datapath  stuck_at_zero           aq_xf_p16.sv:335                     reduced         schema  killed
+   6   Transform  datapath  add_to_subtract         aq_xf_p16.sv:185                     reduced         schema  killed
+   7   Transform  datapath  stuck_at_zero           aq_xf_r5.sv:171                      corners         schema  killed
+   8   Transform  datapath  widen_compare           aq_xf_r5.sv:136                      corners         schema  killed
    9   Sequencer  control   stuck_at_zero           aq_seq_loop.sv:248                   back_to_back    schema  killed
    10  Sequencer  control   stuck_at_zero           aq_seq_slots.sv:224                  disparate       schema  killed
    12  Sequencer  datapath  stuck_at_zero           aq_seq_job.sv:497                    seq_saturated   own     killed
@@ -276,14 +276,14 @@ its own copy and took 2,107 s of wall time with two jobs.
    21  Common     control   stuck_at_zero           aq_async_fifo.sv:141                 async_fifo      own     killed
    22  Common     datapath  stuck_at_zero           aq_sync.sv:56                        sync            own     killed
    23  Sequencer  control   stuck_at_zero           aq_seq_job.sv:297                    abort_waiting   schema  killed
-   24  Detect     control   flip_constant           aq_detect_lane.sv:88                 nb_200          schema  killed
-   25  Detect     datapath  add_to_subtract         aq_detect_lane.sv:292                nb_200          schema  killed
+   24  Detect     control   flip_constant           aq_detect_lane.sv:81                 nb_200          schema  killed
+   25  Detect     datapath  add_to_subtract         aq_detect_lane.sv:232                nb_200          schema  killed
    26  Detect     datapath  stuck_at_zero           aq_detect_merge.sv:236               nb_200          schema  killed
-   27  Detect     datapath  stuck_at_zero           aq_detect_lane.sv:300                nb_200          schema  killed
-   28  Replica    datapath  flip_constant           aq_replica_carrier.sv:69             basic           schema  killed
+   27  Detect     datapath  stuck_at_zero           aq_detect_lane.sv:240                nb_200          schema  killed
+   28  Replica    datapath  flip_constant           aq_replica_carrier.sv:68             basic           schema  killed
    29  Replica    datapath  stuck_at_zero           aq_replica.sv:84                     basic           schema  killed
    30  Store      control   invert_condition        aq_spectrum_store.sv:623             back_to_back    schema  killed
-   31  Store      datapath  stuck_at_zero           aq_store_mult.sv:41                  basic           schema  killed
+   31  Common     datapath  stuck_at_zero           aq_mul.sv:153                        basic           schema  killed
    ==  =========  ========  ======================  ===================================  ==============  ======  ================
 
 The run took 945 s of wall time with two jobs and 1,836 s of processor
@@ -353,9 +353,11 @@ No row is waived, and ``dv/mutants/waivers.tsv`` holds only its header.
 3.3 Table history
 -----------------
 
-No row has been redrawn and no fault rewritten. Every row keeps the file, old
-text and new text that it had when it was first committed, and rows have only
-been added. Row 11 is the only row that left the table, because its mutant
+No row has been redrawn. When every multiplier became two-stage, rows 7, 27
+and 31 took the same fault on the line that now does their job, with a new
+text or file (Table 8), and row 31 now counts as a common row, although it was
+drawn as a store row. Every other row keeps the file, old text and new text
+that it had when it was first committed, and rows have only been added. Row 11 is the only row that left the table, because its mutant
 did not build, so it never ran against its test. No survivor left the table,
 so no row has come back.
 
@@ -408,4 +410,20 @@ statement's text, and the old text sits on the new line.
                                                  gained the transform input check
    30   Line        622           623            Store shift views indexed by unsigned
                                                  bits
+   5    Line        327           335            Two-stage multipliers
+   6    Line        187           185            Two-stage multipliers
+   7    Line, text  168           171            Two-stage multipliers, and the formatter
+                                                 dropped the alignment spaces of the
+                                                 statement
+   8    Line        132           136            Two-stage multipliers
+   24   Line        88            81             Two-stage lane power
+   25   Line        292           232            Two-stage lane power
+   27   Line, text  300           240            Two-stage lane power, so the saturation
+                                                 stage is now ``valid[5]``
+   28   Line        69            68             Two-stage wipe-off
+   31   File, unit  41            153            The store's products are formed in the
+                                                 shared multiplier, so the row moved from
+                                                 ``aq_store_mult.sv`` (store) to the
+                                                 product register of ``aq_mul.sv``
+                                                 (common), which now does its job
    ===  ==========  ============  =============  =========================================
