@@ -99,9 +99,11 @@ point that no test had hit.
    20   An impulse of value -1 at in_exp -128. Pass 0 writes only -1, its     low       None yet. Code and data transforms are never held, and a nonzero    None (README known issues)
         bit count b is 0 as for zeros, and the transform takes b = 0 as a               correlation input makes pass 0 write a component of 2^12 or more,
         pass of zeros, so a held sum goes unflagged.                                    so the case is not reachable from the ports.
-   21   The kernel multipliers of the transform span three pipeline stages    low       None. The extra stage is kept for timing margin.                    None (README known issues)
-        and a twiddle multiply adds two, where every multiplier is to span
-        two.
+   21   The kernel multipliers of the transform span three pipeline stages    medium    One multiplier, ``aq_mul``, forms every product in two register     ``mul``, ``make synth`` and ``make pnr``
+        and a twiddle multiply adds two, the detect power spans four, the               stages. A sum of two products is folded into its carry-save tree,   on the changed partitions
+        detect floor and ratio multipliers three, and the replica forms its             the twiddle conjugate is applied at the operand register and the
+        products in one stage and adds them after a delay register, where               unit bypass at the product register.
+        every multiplier is to span two.
    22   Documents still listed ``wb_zero_block`` as failing and gave the      low       Documents corrected.                                                None
         old exponent ranges for the SATURATED exclusion.
    23   Capture layout with the fix of case 18. The port clock's late         medium    Port budgets count from the clock's arrival at the partition's      ``make pnr`` on ``aq_detect_cell_sum``
@@ -116,4 +118,8 @@ point that no test had hit.
    25   The argument that the 8-point pass never shifts by 0 took the bit     low       None in the RTL. Impulses such as x[0] = (-262145, 0) reach the     ``transform_p8_shift``, ``cover_points``
         length of -2^15 as 16. It is 15 (from ``|x| - 1``), so the point                point in the transform testbench, which ``cover_points`` now
         ``cp_xf_p8_shift_zero`` can be reached.                                         counts at the build's own size.
+   26   A read of ABORT_SEQ issued as soon as the ABORT write response        medium    The ABORT write is answered once the sequencer has taken or         ``abort``
+        arrives. The register is loaded two clocks after the write, so the              dropped the abort, and the register port accepts no other access
+        read returns the old value. It was seen when the shorter pipelines              in between.
+        of the two-stage multipliers moved the test's register accesses.
    ===  ====================================================================  ========  ==================================================================  ==========================================

@@ -369,6 +369,11 @@ record. An abort written while no job is searching, or after the last
 correlation transform of the job has started, is dropped and sets
 ABORT_DROPPED. An abort never affects a queued job.
 
+The write response of ABORT comes two clocks later than that of other
+registers, once ABORT_SEQ or the ABORT_DROPPED bit of IRQ_STATUS holds the
+outcome, and the register port accepts no other access in between. A read
+accepted after the write response therefore sees the outcome.
+
 10. Resets
 ==========
 

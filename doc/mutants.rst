@@ -265,8 +265,8 @@ its own copy and took 2,107 s of wall time with two jobs.
    9   Sequencer  control   stuck_at_zero           aq_seq_loop.sv:248                   back_to_back    schema  killed
    10  Sequencer  control   stuck_at_zero           aq_seq_slots.sv:224                  disparate       schema  killed
    12  Sequencer  datapath  stuck_at_zero           aq_seq_job.sv:497                    seq_saturated   own     killed
-   13  Host       control   invert_condition        aq_host_regs.sv:162                  reset_engine    schema  killed
-   14  Host       control   stuck_at_zero           aq_host_regs.sv:229                  registers       schema  killed
+   13  Host       control   invert_condition        aq_host_regs.sv:168                  reset_engine    schema  killed
+   14  Host       control   stuck_at_zero           aq_host_regs.sv:235                  registers       schema  killed
    15  Host       control   flip_constant           aq_host_fetch.sv:274                 fetch_chip      own     killed
    16  Host       datapath  stuck_at_zero           aq_host.sv:141                       zero_power      schema  killed
    17  Capture    control   flip_constant           aq_capture_writer.sv:380             reset_frontend  schema  killed
@@ -421,6 +421,8 @@ statement's text, and the old text sits on the new line.
    27   Line, text  300           240            Two-stage lane power, so the saturation
                                                  stage is now ``valid[5]``
    28   Line        69            68             Two-stage wipe-off
+   13   Line        162           168            ABORT write answered after its outcome
+   14   Line        229           235            As row 13
    31   File, unit  41            153            The store's products are formed in the
                                                  shared multiplier, so the row moved from
                                                  ``aq_store_mult.sv`` (store) to the

@@ -180,6 +180,7 @@ module aq_host
       .res_prod      (res_prod),
       .current_seq   (rec.current_seq),
       .abort_taken   (rec.abort_taken),
+      .abort_dropped (rec.abort_dropped),
       .abort_seq     (rec.abort_seq),
       .events        (events),
       .cap           (cap),

@@ -46,6 +46,7 @@ module aq_host_regs
     input logic [RING_INDEX_W-1:0] res_prod,
     input logic [       SEQ_W-1:0] current_seq,
     input logic                    abort_taken,
+    input logic                    abort_dropped,
     input logic [       SEQ_W-1:0] abort_seq,
 
     // events
@@ -97,6 +98,7 @@ module aq_host_regs
   capture_mode_e                    cap_mode;
   logic          [CAP_BLOCKS_W-1:0] cap_blocks;
   logic          [       SEQ_W-1:0] abort_seq_reg;
+  logic                             abort_wait;
 
   logic                             write_fire;
   logic                             read_fire;
@@ -120,15 +122,19 @@ module aq_host_regs
   // ---------------------------------------------------------------------------
   // A write needs AW and W together. A read waits for a write of the same
   // clock, so the read returns the written value.
-  assign write_fire     = active && s_axil_awvalid && s_axil_wvalid && !s_axil_bvalid;
-  assign read_fire      = active && s_axil_arvalid && !s_axil_rvalid && !write_fire;
+  //
+  // An ABORT write is answered only when the sequencer has taken or dropped
+  // the abort, and no other access is accepted in between, so that a read of
+  // ABORT_SEQ or IRQ_STATUS after the response sees the outcome.
+  assign write_fire = active && s_axil_awvalid && s_axil_wvalid && !s_axil_bvalid && !abort_wait;
+  assign read_fire = active && s_axil_arvalid && !s_axil_rvalid && !write_fire && !abort_wait;
   assign s_axil_awready = write_fire;
-  assign s_axil_wready  = write_fire;
+  assign s_axil_wready = write_fire;
   assign s_axil_arready = read_fire;
 
   // Registers are whole words, so the byte lanes of the address are dropped
-  assign write_addr     = {s_axil_awaddr[AXIL_ADDR_W-1:2], 2'b00};
-  assign read_addr      = {s_axil_araddr[AXIL_ADDR_W-1:2], 2'b00};
+  assign write_addr = {s_axil_awaddr[AXIL_ADDR_W-1:2], 2'b00};
+  assign read_addr = {s_axil_araddr[AXIL_ADDR_W-1:2], 2'b00};
 
   logic unused_byte_address;
   assign unused_byte_address = ^{s_axil_awaddr[1:0], s_axil_araddr[1:0]};
@@ -235,6 +241,12 @@ module aq_host_regs
     else if (abort_taken) abort_seq_reg <= abort_seq;
   end
 
+  always_ff @(posedge clk) begin
+    if (!rst_n) abort_wait <= 1'b0;
+    else if (write_fire && write_addr == REG_ABORT) abort_wait <= 1'b1;
+    else if (abort_taken || abort_dropped) abort_wait <= 1'b0;
+  end
+
   // ---------------------------------------------------------------------------
   // Reads
   // ---------------------------------------------------------------------------
@@ -277,9 +289,12 @@ module aq_host_regs
       s_axil_rresp  <= RESP_OKAY;
       s_axil_rdata  <= '0;
     end else begin
-      if (write_fire) begin
+      if (write_fire && write_addr != REG_ABORT) begin
         s_axil_bvalid <= 1'b1;
         s_axil_bresp  <= write_known ? RESP_OKAY : RESP_SLVERR;
+      end else if (abort_wait && (abort_taken || abort_dropped)) begin
+        s_axil_bvalid <= 1'b1;
+        s_axil_bresp  <= RESP_OKAY;
       end else if (s_axil_bready) begin
         s_axil_bvalid <= 1'b0;
       end

@@ -107,11 +107,11 @@ measured it.
 | --- | --- | --- | --- |
 | Entries of `make ci` | every entry passes but the known failure `top_clip_reuse` (91 passed in the last `.ci/run`) | every entry | `make ci` |
 | `.ci/run` on two cores | 92 min 54 s | 120 min | `.ci/run` |
-| Transform SQNR, worst of 200 vectors, 5,000 and 20,000 points | 88.75 dB and 86.74 dB | at least 70 dB | `transform_sqnr_5000`, `transform_sqnr_20000` |
-| Cycles per transform, 5,000 and 20,000 points | 5,374 and 26,150 | at most 6,000 and 27,500 | `transform_sqnr_5000`, `transform_sqnr_20000` |
-| Worst transform span in the engine, narrowband and wideband | 5,374 and 26,150 | at most 6,000 and 27,500 | `top_` entries of both builds |
-| Search cycles per code per block, narrowband, T = 1 / 8 / 9 / 16 / 17 | 245,223 / 240,315 / 241,803 / 240,716 / 243,650 | at most 280,000 | `top_speed` |
-| Search cycles per code per block, narrowband, T = 64 | 265,114 | at most 280,000 | `top_speed_long` in `make long` |
+| Transform SQNR, worst of 200 vectors, 5,000 and 20,000 points | 88.74 dB and 86.72 dB | at least 70 dB | `transform_sqnr_5000`, `transform_sqnr_20000` |
+| Cycles per transform, 5,000 and 20,000 points | 5,357 and 26,130 | at most 6,000 and 27,500 | `transform_sqnr_5000`, `transform_sqnr_20000` |
+| Worst transform span in the engine, narrowband and wideband | 5,357 and 26,130 | at most 6,000 and 27,500 | `top_` entries of both builds |
+| Search cycles per code per block, narrowband, T = 1 / 8 / 9 / 16 / 17 | 244,332 / 239,439 / 240,927 / 239,841 / 242,768 | at most 280,000 | `top_speed` |
+| Search cycles per code per block, narrowband, T = 64, before the two-stage multipliers (not run since) | 265,114 | at most 280,000 | `top_speed_long` in `make long` |
 | Data and correlation transforms per job, narrowband T = 1, 8, 9, 16, 17, 64 and wideband T = 1, 4, 5, 15 | equal to the schedule in every job | schedule of Sequencer, section 4.2 | `top_speed`, `top_speed_long`, `top_wb_basic`, `top_wb_schedule`, `top_wb_t15` |
 | Peak-cell agreement with the float64 model, 200 scenarios at 40 dB-Hz, narrowband | 99.50 % | at least 99 % | `top_sweep` in `make nb-sweep-200` |
 | Worst peak-to-floor ratio error in the same sweep | 0.0080 dB | at most 0.1 dB | `top_sweep` in `make nb-sweep-200` |
