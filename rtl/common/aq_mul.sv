@@ -130,7 +130,7 @@ module aq_mul #(
   logic [ OUT_W-1:0] bypass_value_s1;
 
   assign sum_row   = tree[LEVELS][0];
-  assign carry_row = (ROWS > 1) ? tree[LEVELS][1] : '0;
+  assign carry_row = tree[LEVELS][1];
 
   // Bits below DROP_W only feed the carry, so they are not kept
   always_ff @(posedge clk) begin
