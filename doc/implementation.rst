@@ -58,38 +58,48 @@ placement buffers the reset nets.
    ============================================  ==============================  ======================================  ==================
    Figure                                        Narrowband, ``make synth``      Wideband, ``make synth SYN_BUILD=wb``   Target
    ============================================  ==============================  ======================================  ==================
-   Standard cells                                374,790                         387,007                                 None
+   Standard cells                                373,445                         383,960                                 None
    Macros                                        405 (85 fakeram7_2048x39, 320   413 (90 fakeram7_2048x39, 323           None
                                                  fakeregfile_128x64)             fakeregfile_128x64)
-   Area                                          429,506 um2 (macros 377,780     449,586 um2 (macros 395,557 um2)        None
+   Area                                          428,005 um2 (macros 377,780     447,159 um2 (macros 395,557 um2)        None
                                                  um2)
-   Worst setup slack at 600 MHz                  +30.8 ps                        +113.6 ps                               0 ps or better
+   Worst setup slack at 600 MHz                  +103.6 ps                       +111.4 ps                               0 ps or better
    Setup TNS                                     0 ps, no failing endpoint       0 ps, no failing endpoint               0 ps
    Worst hold slack, fast corner, ideal clocks   -6.8 ps                         -6.8 ps                                 Repaired in layout
-   Synthesis run time and peak memory            48 min, 2.0 GB                  52 min, 2.2 GB                          None
+   Synthesis run time and peak memory            37 min, 2.1 GB                  42 min, 2.3 GB                          None
    ============================================  ==============================  ======================================  ==================
 
 Run times are the wall-clock times of the flow's synthesis step on a shared
 eight-core machine, each run on one core that it shared with other jobs. The
-reset ports, left out above, have a worst setup slack of +61.4 ps
-(narrowband) and +57.5 ps (wideband) before placement buffers their nets.
+reset ports, left out above, have a worst setup slack of +62.5 ps
+(narrowband) and +61.7 ps (wideband) before placement buffers their nets.
+Both runs are of the RTL with the two-stage multipliers, before the change
+to the ABORT write response of ``aq_host_regs`` (interface specification,
+section 9), which adds one register to the register port's handshake. The
+host partition was synthesized again with that change (Table 7).
 
-The worst narrowband path runs in lane 3 of the store's conjugate product,
-from the read register ``x_word`` through the first stage of a multiplier to
-its ``low_product`` register, and the next eleven endpoints are in the same
-multipliers. The narrowband build therefore meets 600 MHz before placement by
-only 30.8 ps. The product lane alone meets the clock by +338.3 ps before
-placement, and by +290.3 ps after routing with the earlier constraints
-(section 4.5).
+In the narrowband build the worst path is a port-to-port path of the
+register port, ``s_axil_wvalid`` to ``s_axil_arready`` (+103.6 ps), which the
+default budgets of 40 % on both sides leave 333 ps, and ``s_axil_wvalid`` to
+``s_axil_wready`` follows (+159.0 ps). The worst register path is the first
+stage of a twiddle multiplier, from an output register of the Winograd core
+(``u_wino5.out_im``) to the ``low_s1`` register of ``u_mul_re`` in
+``g_cmul[4]`` (+192.4 ps), and the second stage of a detect lane's power
+follows (+203.2 ps). In the wideband build the worst path is the first
+stage of a twiddle multiplier, from the twiddle register ``twiddle_re[0]``
+of the radix-5 kernel to ``low_s1`` of ``u_mul_re`` in ``g_cmul[1]``
+(+111.4 ps), then from the Winograd core's ``out_re`` (+115.1 ps), and then
+the register port path (+123.5 ps).
+
+Before every multiplier spanned two stages, the narrowband build met the
+clock by only +30.8 ps (374,790 cells) and the wideband build by +113.6 ps
+(387,007 cells). The worst narrowband path then ran in lane 3 of the store's
+conjugate product, from the read register ``x_word`` through the first stage
+of a multiplier to its ``low_product`` register.
 
 An earlier narrowband run missed 600 MHz by 2,096 ps, mostly on the detect
 lane index, the transform multipliers and the store bank enables, and those
-paths were then pipelined or duplicated. Later narrowband runs gave 373,164
-cells and +144.3 ps before the registered snapshot read, and 374,682 cells
-and +120.5 ps with it but before the held exponent sum of the transform. That
-change touched only the transform's sequencer, so the drop to +30.8 ps comes
-from a different mapping of the unchanged store multipliers, not from the new
-logic.
+paths were then pipelined or duplicated.
 
 ``aq_top`` has not been laid out, so a path between units is timed only here,
 before placement. The layout partitions see their neighbours only through
@@ -312,9 +322,13 @@ A partition is a unit through its flat-port shell, possibly at reduced
 parameters, or one of a unit's own sub-modules, which has flat ports and the
 narrowband parameters by default. Table 7 gives the size of each candidate
 from ``make synth`` with ``SYN_FLIST=syn/aq_syn_units.f`` and the top and
-parameters shown, before placement and with ideal clocks. Every row was run
-on the present RTL and constraints, so the store and the detect result have
-the port budgets of section 4.3.
+parameters shown, before placement and with ideal clocks, with the port
+budgets of section 4.3. The rows of the carrier lane, the transform kernels
+and twiddle multiplier, the store product lane, the detect lane and result
+and the host are of the present RTL. The other rows (capture, whole replica,
+transform, radix-5 kernel, store, detect, top-K list, cell sum, merge and
+sequencer) were run before every multiplier spanned two stages, and the whole
+units among them contain multipliers that have changed since.
 
 .. table:: Table 7. Synthesis of the candidate partitions
 
@@ -323,26 +337,28 @@ the port budgets of section 4.3.
    =============================  ==============================================================  ==============  ======  =================
    Capture, with the fe_clk side  ``aq_capture_flat``, ``WIDEBAND=0``                             13,518          40      +535.7 ps
    Replica                        ``aq_replica_flat``, ``WIDEBAND=0``                             38,489          0       +280.1 ps
-   Replica carrier lane           ``aq_replica_carrier``                                          2,974           0       +295.6 ps
+   Replica carrier lane           ``aq_replica_carrier``                                          3,140           0       +497.1 ps
    Transform                      ``aq_transform_flat``, ``N1=8 R5_DIGITS=4``                     122,955         40      +674.7 ps
    Transform                      ``aq_transform_flat``, ``N1=8 R5_DIGITS=2``                     154,368         0       +676.9 ps
    Radix-5 kernel                 ``aq_xf_r5``, ``N2=25``                                         75,795          0       +793.7 ps
-   Radix-5 twiddle multiplier     ``aq_xf_cmul``                                                  12,537          0       +323.2 ps
-   Radix-5 Winograd core          ``aq_xf_wino5``                                                 18,301          0       +299.5 ps
-   Eight-point kernel             ``aq_xf_p8``                                                    21,627          0       +738.3 ps
+   Radix-5 twiddle multiplier     ``aq_xf_cmul``, ``TW_W=19``                                     12,411          0       +260.0 ps
+   Radix-5 Winograd core          ``aq_xf_wino5``                                                 16,619          0       +129.3 ps
+   Eight-point kernel             ``aq_xf_p8``                                                    21,269          0       +743.9 ps
+   Sixteen-point kernel           ``aq_xf_p16``                                                   66,283          0       +654.1 ps
+   Two-point kernel               ``aq_xf_p2``                                                    23,859          0       +494.3 ps
    Spectrum store                 ``aq_spectrum_store_flat``, ``WIDEBAND=0``                      83,241          45      +251.6 ps
    Spectrum store                 ``aq_spectrum_store_flat``, ``WIDEBAND=0 R5_DIGITS=2``          106,340         5       +78.0 ps
    Spectrum store                 ``aq_spectrum_store_flat``, ``WIDEBAND=1 R5_DIGITS=2``          58,147          10      +188.3 ps
-   Store product lane             ``aq_store_cmul``, ``LEFT_MAX=16 AMOUNT_W=5``                   8,613           0       +338.3 ps
+   Store product lane             ``aq_store_cmul``, ``LEFT_MAX=16 AMOUNT_W=5``                   7,853           0       +695.8 ps
    Detect                         ``aq_detect_flat``, ``WIDEBAND=0``                              104,975         280     +558.4 ps
    Detect                         ``aq_detect_flat``, ``WIDEBAND=1 R5_DIGITS=2``                  59,117          10      +454.8 ps
-   Detect lane                    ``aq_detect_lane``                                              9,702           56      +125.8 ps
+   Detect lane                    ``aq_detect_lane``                                              9,942           56      +710.4 ps
    Detect top-K list              ``aq_detect_topk``                                              6,041           0       +571.0 ps
    Detect cell sum                ``aq_detect_cell_sum``                                          1,267           0       +739.9 ps
    Detect merge                   ``aq_detect_merge``                                             19,419          0       +661.9 ps
-   Detect result                  ``aq_detect_result``                                            9,748           0       +163.7 ps
+   Detect result                  ``aq_detect_result``                                            9,536           0       +317.7 ps
    Sequencer                      ``aq_sequencer_flat``, ``WIDEBAND=0``                           11,533          0       +155.4 ps
-   Host                           ``aq_host_flat``, ``WIDEBAND=0``                                8,627           0       +46.6 ps
+   Host                           ``aq_host_flat``, ``WIDEBAND=0``                                8,677           0       +132.5 ps 
    =============================  ==============================================================  ==============  ======  =================
 
 Fewer transform points do not make a unit smaller. An array of 4,096 bits or
@@ -364,30 +380,33 @@ Table 8 lists each partition, the reason for it and the state of its layout.
    Partition                       Top and parameters                              Why                                       Layout
    ==============================  ==============================================  ========================================  ==================================================
    Sequencer                       ``aq_sequencer_flat``, ``WIDEBAND=0``           Whole unit                                Pass, present constraints (second run)
-   Host                            ``aq_host_flat``, ``WIDEBAND=0``                Whole unit, with the AXI ports            Pass, present constraints
+   Host                            ``aq_host_flat``, ``WIDEBAND=0``                Whole unit, with the AXI ports            Pass, present constraints, before the ABORT
+                                                                                                                             write response change. Not laid out again
    Capture                         ``aq_capture_flat``, ``WIDEBAND=0``             Whole unit with its 40 snapshot macros,   Fails after three runs. The third, on the
                                                                                    the only partition with fe_clk and the    registered read path with earlier constraints,
                                                                                    clock crossings                           left setup at -41.6 ps and hold at -293.2 ps after
                                                                                                                              global routing. Clock tree synthesis on its
                                                                                                                              placement with the present constraints meets setup
                                                                                                                              and hold (section 4.6). Not laid out again
-   Replica carrier lane            ``aq_replica_carrier``                          One of five carrier NCO and wipe-off      Pass, present constraints (second run)
+   Replica carrier lane            ``aq_replica_carrier``                          One of five carrier NCO and wipe-off      Pass, two-stage multipliers (third run)
                                                                                    lanes
-   Transform twiddle multiplier    ``aq_xf_cmul``                                  One of the four identical multipliers of  Pass, earlier constraints
+   Transform twiddle multiplier    ``aq_xf_cmul``, ``TW_W=19``                     One of the four identical multipliers of  Pass, two-stage multipliers
                                                                                    the radix-5 kernel
-   Transform eight-point kernel    ``aq_xf_p8``                                    The narrowband power-of-two kernel        Pass, earlier constraints
-   Transform Winograd core         ``aq_xf_wino5``                                 The rest of the radix-5 kernel's          Pass, second run, present constraints (the first
+   Transform eight-point kernel    ``aq_xf_p8``                                    The narrowband power-of-two kernel        Pass, earlier constraints and RTL. Not laid
+                                                                                                                             out on the two-stage multipliers
+   Transform Winograd core         ``aq_xf_wino5``                                 The rest of the radix-5 kernel's          Pass, two-stage multipliers (third run; the first
                                                                                    arithmetic                                failed hold at BC by 1.4 ps)
-   Transform two-point kernel      ``aq_xf_p2``                                    The two twiddled radix-2 butterflies of   Pass, present constraints
-                                                                                   the wideband 32-point pass
+   Transform two-point kernel      ``aq_xf_p2``                                    The two twiddled radix-2 butterflies of   Pass, present constraints, before the two-stage
+                                                                                   the wideband 32-point pass                multipliers. Not laid out again
    Transform sixteen-point kernel  ``aq_xf_p16``                                   The split-radix 16-point kernel of the    Not run
                                                                                    wideband build
-   Store product lane              ``aq_store_cmul``, ``LEFT_MAX=16 AMOUNT_W=5``   One of five conjugate multipliers, with   Pass, present constraints (second run)
+   Store product lane              ``aq_store_cmul``, ``LEFT_MAX=16 AMOUNT_W=5``   One of five conjugate multipliers, with   Pass, two-stage multipliers (third run)
                                                                                    the parameters of the store
-   Detect lane                     ``aq_detect_lane``                              One of five lanes, at full size with      Pass, second run, alone on the machine (the first
+   Detect lane                     ``aq_detect_lane``                              One of five lanes, at full size with      Pass, two-stage multipliers (third run; the first
                                                                                    seven accumulator slots of 1,000 words    was stopped in detailed routing)
    Detect merge                    ``aq_detect_merge``                             Whole sub-module                          Pass, present constraints
-   Detect result                   ``aq_detect_result``                            Whole sub-module                          Pass, earlier constraints
+   Detect result                   ``aq_detect_result``                            Whole sub-module                          Pass, earlier constraints and RTL. Not laid out
+                                                                                                                             on the two-stage multipliers
    Detect top-K list               ``aq_detect_topk``                              One of five lists                         Pass, present constraints (second run)
    Detect cell sum                 ``aq_detect_cell_sum``                          Whole sub-module                          Pass, present constraints
    ==============================  ==============================================  ========================================  ==================================================
@@ -403,10 +422,12 @@ section 4.7 would cover it, and have not been run.
 
 The whole replica (38,489 cells), the whole store (58,147 cells at 800
 points) and the wideband sixteen-point kernel have not been laid out. Of the
-partitions that passed before the present constraints, the host, cell sum,
-sequencer, carrier lane, top-K list and store product lane have been run
-with them and pass, and the detect result, twiddle multiplier and eight-point
-kernel have not.
+partitions whose RTL changed when every multiplier became two-stage, the
+twiddle multiplier, Winograd core, detect lane, store product lane and
+carrier lane have been laid out again and pass (Table 11). The
+eight-point and two-point kernels and the detect result have not been laid
+out again, and neither has the host since the change to its ABORT write
+response.
 
 4.3 Port budgets of partitions
 ------------------------------
@@ -423,8 +444,13 @@ budgets the full-size store meets the clock before placement (+251.6 ps in
 Table 7). The threshold ratio of ``aq_detect_result`` comes straight from a
 register of ``aq_detect`` and gets 10 % for the same reason, and so do the
 operands and shift amount of the store's product lane (``aq_store_cmul``),
-which come from the store's read registers. Each override names its reason in
-``syn/constraints.sdc``. The whole path across the sequencer, store and
+which come from the store's read registers. The data, twiddles and unit flag
+of the twiddle multiplier (``aq_xf_cmul``) come from the output registers of
+the Winograd core or the radix-2 kernel and from the twiddle registers, and
+the lane beat of the detect lane from the beat registers of ``aq_detect``, so
+they get 10 % as well, because the first stage of a two-stage multiplier
+takes the rest of the cycle. Each override names its reason in
+``syn/port_delays.tcl``. The whole path across the sequencer, store and
 transform is timed only by ``make synth`` on ``aq_top``, before placement,
 because ``aq_top`` has no layout.
 
@@ -472,9 +498,9 @@ present constraints are in Table 10, and the others have not been rerun.
 ``make pnr`` prints the figures below for each partition whose run has
 finished. Slacks are the worst slack and the total negative slack with
 propagated clocks and extracted parasitics. Every run of this section is of
-the present RTL and constraints, whose port budgets count from the median
-register pin (section 4.3) and whose hold repair aims 60 ps past zero.
-Table 9 gives six partitions.
+the present constraints, whose port budgets count from the median register
+pin (section 4.3) and whose hold repair aims 60 ps past zero. Table 9 gives
+six partitions.
 
 .. table:: Table 9. Layout with the present constraints
 
@@ -538,7 +564,47 @@ arrives with the partition's own registers, so every register-driven output
 and every short input path gets a chain of buffers. The earlier runs of the
 cell sum gave +546.7 ps and +13.6 ps at BC hold with a ``clk_io`` source
 latency and a 30 ps margin, and +644.8 ps and +10.0 ps at WC with no port
-clock latency. The earlier host run is in Table 11.
+clock latency. The earlier host run is in Table 12.
+
+Table 11 gives the partitions laid out again after every multiplier of the
+datapath became one two-stage ``aq_mul`` (Anticosti-ACQ design review,
+case 21). Their columns in Tables 9 and 10 are of the RTL before that
+change. The twiddle multiplier is laid out with ``TW_W=19``, the twiddle
+width of its four instances in the radix-5 kernel, and its operands, like
+those of the detect lane, have the input budget of register outputs
+(section 4.3).
+
+.. table:: Table 11. Partitions laid out on the two-stage multipliers
+
+   ==========================================  ==========================  ==========================  ==========================  ==========================  ==========================
+   Figure                                      Twiddle multiplier          Radix-5 Winograd core       Detect lane                 Store product lane          Replica carrier lane
+   ==========================================  ==========================  ==========================  ==========================  ==========================  ==========================
+   Top and parameters                          ``aq_xf_cmul``,             ``aq_xf_wino5``             ``aq_detect_lane``          ``aq_store_cmul``,          ``aq_replica_carrier``
+                                               ``TW_W=19``                                                                         ``LEFT_MAX=16 AMOUNT_W=5``
+   Result                                      Pass                        Pass                        Pass                        Pass                        Pass
+   Port reference pin, arrival late and early  167.2 ps, 104.9 ps          212.0 ps, 125.3 ps          461.1 ps, 300.9 ps          136.2 ps, 79.9 ps           136.2 ps, 69.3 ps
+   Hold buffers after clock tree synthesis     141                         2,010                       2,245                       253                         281
+   Standard cells                              12,575                      18,596                      19,270                      7,960                       3,324
+   Macros                                      0                           0                           56                          0                           0
+   Area, cells and macros                      1,584 um2                   2,610 um2                   17,581 um2                  1,000 um2                   398 um2
+   Die area                                    4,416 um2                   6,657 um2                   44,098 um2                  2,891 um2                   1,212 um2
+   Setup at WC, worst and TNS                  +68.6 ps, 0.0 ps            +33.8 ps, 0.0 ps            +407.9 ps, 0.0 ps           +468.0 ps, 0.0 ps           +453.4 ps, 0.0 ps
+   Setup at BC, worst and TNS                  +819.5 ps, 0.0 ps           +545.8 ps, 0.0 ps           +772.2 ps, 0.0 ps           +879.9 ps, 0.0 ps           +740.9 ps, 0.0 ps
+   Hold at WC, worst and TNS                   +75.7 ps, 0.0 ps            +86.6 ps, 0.0 ps            +55.5 ps, 0.0 ps            +123.4 ps, 0.0 ps           +90.9 ps, 0.0 ps
+   Hold at BC, worst and TNS                   +56.9 ps, 0.0 ps            +53.9 ps, 0.0 ps            +43.7 ps, 0.0 ps            +54.9 ps, 0.0 ps            +58.0 ps, 0.0 ps
+   Routed nets                                 12,655 of 12,655            18,695 of 18,695            20,964 of 20,964            8,015 of 8,015              3,450 of 3,450
+   Router DRC violations                       0                           0                           0                           0                           0
+   Ports with both delays                      159 (0 constant, 0          470 (10 constant, 0         128 (0 constant, 0          110 (0 constant, 0          177 (0 constant, 0
+                                               unconnected, 0 untimed)     unconnected, 0 untimed)     unconnected, 0 untimed)     unconnected, 0 untimed)     unconnected, 0 untimed)
+   Run time and peak memory                    20 min, 5.5 GB,             27 min, 7.1 GB,             50 min, 13.5 GB,            14 min, 3.6 GB,             15 min, 3.2 GB,
+                                               ``PNR_CORES=6``             ``PNR_CORES=6``             ``PNR_CORES=6``             ``PNR_CORES=4``             ``PNR_CORES=4``
+   ==========================================  ==========================  ==========================  ==========================  ==========================  ==========================
+
+The eight-point and two-point kernels and the detect result, whose
+multipliers changed as well, have not been laid out again. Their synthesis
+on the present RTL meets the clock by +743.9 ps, +494.3 ps and +317.7 ps
+(Table 7). The host has not been laid out since the change to its ABORT
+write response, and its synthesis gives +132.5 ps.
 
 4.5 Results with earlier constraints
 ------------------------------------
@@ -549,7 +615,7 @@ with no clock latency on the ports, and the host run is of the RTL before
 CAP_BLOCKS was widened to eight bits, which adds one flip-flop and one
 register read bit to the host.
 
-.. table:: Table 11. Earlier constraints, sequencer, host and result
+.. table:: Table 12. Earlier constraints, sequencer, host and result
 
    ==========================================  ========================  ========================  ========================
    Figure                                      Sequencer                 Host, earlier run         Detect result
@@ -569,10 +635,10 @@ register read bit to the host.
                                                unconnected, 0 untimed)   unconnected, 0 untimed)   unconnected, 0 untimed)
    ==========================================  ========================  ========================  ========================
 
-Table 12 gives the top-K list and the first run of the Winograd core, which
+Table 13 gives the top-K list and the first run of the Winograd core, which
 was laid out with the ``clk_io`` source latency and a hold margin of 30 ps.
 
-.. table:: Table 12. Earlier constraints, top-K list and Winograd core
+.. table:: Table 13. Earlier constraints, top-K list and Winograd core
 
    ==========================================  ========================  ========================
    Figure                                      Detect top-K list         Transform Winograd core
@@ -602,9 +668,9 @@ from registers (``out_re[19]`` the worst), which the repair had left at
 +30 ps on estimated parasitics. Its second run, with the present constraints
 and the 60 ps hold margin, passes (Table 9).
 
-Table 13 gives the transform, replica and store partitions.
+Table 14 gives the transform, replica and store partitions.
 
-.. table:: Table 13. Earlier constraints, transform, replica and store
+.. table:: Table 14. Earlier constraints, transform, replica and store
 
    ==========================================  ========================  ========================  ========================  ========================
    Figure                                      Transform twiddle         Transform eight-point     Replica carrier lane      Store product lane
@@ -625,7 +691,7 @@ Table 13 gives the transform, replica and store partitions.
                                                unconnected, 0 untimed)   unconnected, 0 untimed)   unconnected, 0 untimed)   unconnected, 0 untimed)
    ==========================================  ========================  ========================  ========================  ========================
 
-The sequencer and host figures of Table 11 come from ``make pnr-report`` on
+The sequencer and host figures of Table 12 come from ``make pnr-report`` on
 their finished ``make pnr`` runs, repeated after a fix to the port check of
 ``syn/pnr_report.tcl``. The other figures of Tables 11 to 13 come from
 ``make pnr`` itself, on two cores each (``PNR_CORES=2``) that other jobs
@@ -641,13 +707,13 @@ measurement.
 ---------------------------
 
 The capture and the detect lane are the partitions with macros. None of the
-runs of Table 14 (two cores each, ``PNR_CORES=2``) reached the final check,
+runs of Table 15 (two cores each, ``PNR_CORES=2``) reached the final check,
 so their figures come from the logs and from the flow's clock tree report
 ``4_cts_final.rpt``, with estimated parasitics and propagated clocks. A first
 run of the capture, before ``syn/macro_place.tcl`` existed, was stopped after
 more than an hour in the flow's own macro placer.
 
-.. table:: Table 14. Capture and detect lane runs without a final check
+.. table:: Table 15. Capture and detect lane runs without a final check
 
    =========================================================  ========================================  ========================================
    Figure                                                     Capture                                   Detect lane
@@ -724,12 +790,12 @@ when these figures were taken, so it has no routed result.
 Clock tree synthesis was run again on the placement of the third run with the
 present constraints (the flow's ``cts`` target on its ``3_place.odb``, with
 the SDC written by the flow's ``synth`` target from the same netlist).
-Table 15 gives the figures after the repair of ``syn/cts_io_latency.tcl``,
+Table 16 gives the figures after the repair of ``syn/cts_io_latency.tcl``,
 with estimated parasitics, for the flow's default clustering and for the
 clustering of each macro pair alone, which ``syn/config.mk`` now selects for
 the capture. Arrivals are those of the rising edge of clk at the clock pins.
 
-.. table:: Table 15. Capture clock tree with the present constraints
+.. table:: Table 16. Capture clock tree with the present constraints
 
    ==========================================  ========================  ==========================
    Figure                                      Default clustering        Macros clustered in pairs
@@ -770,7 +836,7 @@ with the present constraints, with estimated parasitics and 3,240 hold
 buffers, but the capture with its macros clustered in pairs has not been laid
 out again, and the capture has no passing layout.
 
-The first detect lane run of Table 14 met setup and hold after clock tree
+The first detect lane run of Table 15 met setup and hold after clock tree
 synthesis, with no global routing overflow, but its router grew past the
 memory allowed for the run and was stopped. Its second run, with the present
 constraints and alone on the machine, passes (Table 9). Its router reached
@@ -822,12 +888,16 @@ its blocks has been run (the flow's ``synth`` target with the variables of
 ``make pnr``), on abstracts taken from the blocks' pin placement instead of a
 routed layout, and gave the figures below before placement, with ideal
 clocks. Every instance of a block was found and kept, and the setup slack
-includes the paths into and out of the blocks through their models.
+includes the paths into and out of the blocks through their models. These
+runs are of the RTL before every multiplier became two-stage. Since then the
+detect lane has two more ports (the beat a clock ahead, for the bank read),
+and the twiddle multiplier block is built with ``TW_W=19``
+(``syn/config.mk``), and neither has been through this synthesis.
 
-Table 16 gives the top of each unit, with the blocks left out. The flat
+Table 17 gives the top of each unit, with the blocks left out. The flat
 counts are those of Table 7, on the same RTL.
 
-.. table:: Table 16. Tops with hard blocks
+.. table:: Table 17. Tops with hard blocks
 
    ================================================  ==============  ============================  =================  ======================
    Top                                               Standard cells  Macros                        Worst setup slack  Flat standard cells
@@ -838,9 +908,9 @@ counts are those of Table 7, on the same RTL.
    ``aq_xf_r5`` (625 points)                         33,257          4 blocks                      +594.7 ps          Not run at this length
    ================================================  ==============  ============================  =================  ======================
 
-Table 17 gives the blocks, each laid out once for all its instances.
+Table 18 gives the blocks, each laid out once for all its instances.
 
-.. table:: Table 17. Hard blocks
+.. table:: Table 18. Hard blocks
 
    ================================================  ==========================================  ==============  ======
    Block                                             Instances                                   Standard cells  Macros
@@ -877,10 +947,10 @@ most of it in detailed routing. A store product lane as a block has about
 ``.ci/run`` checks and installs the tools and then calls ``make ci``.
 ``dv/run_tests.py`` prints the wall time and processor time of each entry and
 of the whole run. The order in which it starts the entries is given in
-Anticosti-ACQ top-level verification, section 10. Table 18 gives the last two
+Anticosti-ACQ top-level verification, section 10. Table 19 gives the last two
 measured runs, each in a clean clone with ``CI=true`` and an empty ``HOME``.
 
-.. table:: Table 18. make ci run times
+.. table:: Table 19. make ci run times
 
    ========================================  ========================================  ============================================
    Figure                                    Eight cores                               Two cores

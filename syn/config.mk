@@ -77,6 +77,7 @@ export GDS_ALLOW_EMPTY  = fake.*
 # there. A block is built with its defaults or the parameters below, which
 # must be those of every one of its instances in the top.
 SYN_BLOCK_PARAMS.aq_store_cmul = LEFT_MAX=16 AMOUNT_W=5
+SYN_BLOCK_PARAMS.aq_xf_cmul    = TW_W=19
 
 syn_block_dir  = $(WORK_HOME)/results/$(PLATFORM)/$(DESIGN_NICKNAME)_$(1)/$(FLOW_VARIANT)
 syn_block_libs = $(foreach block,$(SYN_BLOCKS),$(call syn_block_dir,$(block))/$(block)_$(1).lib)

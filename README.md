@@ -114,7 +114,7 @@ measured it.
 | Search cycles per code per block, narrowband, T = 64, before the two-stage multipliers (not run since) | 265,114 | at most 280,000 | `top_speed_long` in `make long` |
 | Data and correlation transforms per job, narrowband T = 1, 8, 9, 16, 17, 64 and wideband T = 1, 4, 5, 15 | equal to the schedule in every job | schedule of Sequencer, section 4.2 | `top_speed`, `top_speed_long`, `top_wb_basic`, `top_wb_schedule`, `top_wb_t15` |
 | Peak-cell agreement with the float64 model, 200 scenarios at 40 dB-Hz, narrowband | 99.50 % | at least 99 % | `top_sweep` in `make nb-sweep-200` |
-| Worst peak-to-floor ratio error in the same sweep | 0.0080 dB | at most 0.1 dB | `top_sweep` in `make nb-sweep-200` |
+| Worst peak-to-floor ratio error in the same sweep | 0.0079 dB | at most 0.1 dB | `top_sweep` in `make nb-sweep-200` |
 | Peak-cell agreement, 200 scenarios at 40 dB-Hz, wideband | 99.50 % (one miss) | at least 99 % | `make wb-sweep-200` |
 | Worst peak-to-floor ratio error in the same sweep | 0.0103 dB | at most 0.1 dB | `make wb-sweep-200` |
 | Model's gap and resolution at each miss, narrowband and wideband | 0.00187 dB against 0.00068 dB rms, 0.00028 dB against 0.00063 dB rms, both near-ties | none | `top_sweep.4` with `top_sweep`, `make wb-sweep-200` |
@@ -125,10 +125,17 @@ measured it.
 | Lowest unit coverage (host lines, store branches) | 96.9 % and 96.6 % | 90 % | `coverage` |
 | Cover points of the test plan hit in every build where they apply | 89 of 96, 7 excluded as unreachable | every point | `cover_points` |
 | Mutants killed, 30 rows over every unit, half in control logic | 30 of 30, none waived | every row killed or waived, at most two waived | `mutants` of `make ci`, `make mutants` |
-| Worst setup slack at 600 MHz before placement, narrowband and wideband | +30.8 ps and +113.6 ps | 0 ps or better | `make synth`, `make synth SYN_BUILD=wb` |
-| Layout at 600 MHz, 15 partitions | 10 pass with the present constraints and 3 more passed with earlier ones, the capture fails and the sixteen-point kernel has not been run | every unit, whole or in partitions | `make pnr` |
+| Worst setup slack at 600 MHz before placement, narrowband and wideband | +103.6 ps and +111.4 ps | 0 ps or better | `make synth`, `make synth SYN_BUILD=wb` |
+| Layout at 600 MHz, 15 partitions | 13 of 15 pass: 9 on the present RTL and constraints (5 of them laid out again on the two-stage multipliers), and the host, the two-point and eight-point kernels and the detect result on earlier RTL or constraints. The capture fails and the sixteen-point kernel has not been run | every unit, whole or in partitions | `make pnr` |
 | Gate level, reset from X | pass on both netlists | every output and control register known | `make gate-reset`, with `GATE_BUILD=wb` |
 | Gate level, top-level tests | `registers` and `basic` pass on the narrowband netlist, `wb_registers` and `wb_basic` on the wideband one | pass | `make gate-top`, with `GATE_BUILD=wb` |
+
+Every multiplier of the datapath is one two-stage `aq_mul`, whose exact
+product two clocks after its operands the test `mul` checks. The long runs of
+`make long`, the wideband sweep and the gate-level runs were last made before
+that change, which moved only the rounding of the twiddle products, by at
+most one LSB. `make nb-sweep-200` was run again on the present RTL and gives
+the same agreement and miss.
 
 Anticosti-ACQ implementation and sign-off gives the synthesis, gate-level
 and layout figures in full, and Anticosti-ACQ top-level verification gives
@@ -170,16 +177,18 @@ the document section that gives more.
   because its constraints put the clock tree's corner spread on every port
   path. It has not been laid out with the present constraints (Anticosti-ACQ
   implementation and sign-off, section 4.6).
-- The narrowband build meets 600 MHz before placement by only 30.8 ps,
-  because of a store product multiplier path (Anticosti-ACQ implementation
-  and sign-off, section 2).
+- `make long`, `make wb-sweep-200` and the gate-level runs have not been
+  run since every multiplier became two-stage, because each takes hours, so
+  their figures are of the earlier RTL (Anticosti-ACQ implementation and
+  sign-off, sections 2 and 3).
 - The first tests of five mutant survivors appear in no commit, because rows
   9 to 23 were committed with their first results, and rows 1 to 8 cannot be
   redrawn from the committed RTL (Mutation tests, section 3.3).
 - The whole replica and the whole store have not been laid out, because each
-  would take longer than all other partitions together. Neither have the
-  sixteen-point kernel and, with the present constraints, three partitions
-  that passed before (Anticosti-ACQ implementation and sign-off, section 4.2).
+  would take longer than all other partitions together. Neither has the
+  sixteen-point kernel, and the two-point and eight-point kernels, the detect result and the host have not been laid out again
+  since their RTL changed, for want of layout time (Anticosti-ACQ
+  implementation and sign-off, section 4.2).
 - A held exponent sum on a first pass that writes only -1 would not set the
   saturation flag, because that pass has the bit count of zeros. The ports
   cannot reach it (Anticosti-ACQ design review, case 20).
