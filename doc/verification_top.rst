@@ -1233,6 +1233,16 @@ sign-off, section 5). Every entry of these targets and of ``make mutants``
 has run on the present RTL. ``top_wb_sweep`` fails as listed in section 10.2,
 and the others pass.
 
+The shared pieces also have testbenches of their own in ``dv/common``, run
+by the entries ``fifo``, ``async_fifo``, ``async_fifo_jitter`` and ``mul``.
+``mul`` runs the seven shapes in which the datapath uses ``aq_mul`` (twiddle
+multiply, Winograd constant, detect power, floor and ratio, store conjugate
+product and replica wipe-off) side by side against a 64-bit model of the
+rounded sum of products. It drives every combination of the extreme operand
+values, then random operands, random bypass cycles and held operands, and
+requires the exact result two clocks after the operands and never one clock
+after. A shape fails on any mismatch or on fewer than 10,000 checks.
+
 10.1 Adding a test
 ------------------
 
