@@ -178,9 +178,10 @@ the document section that gives more.
   path. It has not been laid out with the present constraints (Anticosti-ACQ
   implementation and sign-off, section 4.6).
 - `make long`, `make wb-sweep-200` and the gate-level runs have not been
-  run since every multiplier became two-stage, because each takes hours, so
-  their figures are of the earlier RTL (Anticosti-ACQ implementation and
-  sign-off, sections 2 and 3).
+  run since every multiplier became two-stage, and `make synth` of `aq_top`
+  not since the change to the ABORT write response, because each takes
+  hours, so their figures are of the earlier RTL (Anticosti-ACQ
+  implementation and sign-off, sections 2 and 3).
 - The first tests of five mutant survivors appear in no commit, because rows
   9 to 23 were committed with their first results, and rows 1 to 8 cannot be
   redrawn from the committed RTL (Mutation tests, section 3.3).
