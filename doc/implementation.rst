@@ -973,6 +973,22 @@ on a commit that did not yet have ``transform_p8_shift`` (2 s) or the count
 of the transform testbench in ``cover_points``. Its 92 minutes 54 seconds
 leave 27 minutes of the 120-minute limit.
 
+The runs of Table 19 predate the two-stage multipliers. The last
+``.ci/run``, on the present RTL in a clean clone on eight cores with a
+three-thread layout beside it, took 38 minutes 51 seconds, with 2,325 s of
+wall time and 16,045 s of processor time in the runner's tests. It gave 92
+passed, none failed, the known failure ``top_clip_reuse`` as listed, and 30
+of 30 mutants killed. The shared multiplier forms its carry-save tree bit by
+bit, where the store, detect and replica products it replaced were native
+multiplies in the simulator, so the top-level models simulate more slowly.
+``top_corners`` took 426 s on the present RTL against 237 s on the RTL before
+the change, both run side by side on the same machine. The two-core time of
+``.ci/run`` has not been measured since. Scaled by the processor time, it
+would exceed the 120-minute limit. In a standalone Verilator run, a form of
+the same tree with its rows and levels built by generate loops, instead of
+loops inside one ``always_comb``, halved the simulation time of one
+multiplier. It has not been applied.
+
 The long runs and the sweeps stay out of ``make ci``, which would otherwise
 take far longer than its time on two cores. They are ``make long``
 (``top_speed_long``, ``top_wb_t15`` and ``top_wb_sweep``), ``make

@@ -105,8 +105,8 @@ measured it.
 
 | Figure | Measured | Target | Measured by |
 | --- | --- | --- | --- |
-| Entries of `make ci` | every entry passes but the known failure `top_clip_reuse` (91 passed in the last `.ci/run`) | every entry | `make ci` |
-| `.ci/run` on two cores | 92 min 54 s | 120 min | `.ci/run` |
+| Entries of `make ci` | every entry passes but the known failure `top_clip_reuse` (92 passed in the last `.ci/run`, 38 min 51 s on eight shared cores) | every entry | `make ci` |
+| `.ci/run` on two cores, before the two-stage multipliers (not measured since) | 92 min 54 s | 120 min | `.ci/run` |
 | Transform SQNR, worst of 200 vectors, 5,000 and 20,000 points | 88.74 dB and 86.72 dB | at least 70 dB | `transform_sqnr_5000`, `transform_sqnr_20000` |
 | Cycles per transform, 5,000 and 20,000 points | 5,357 and 26,130 | at most 6,000 and 27,500 | `transform_sqnr_5000`, `transform_sqnr_20000` |
 | Worst transform span in the engine, narrowband and wideband | 5,357 and 26,130 | at most 6,000 and 27,500 | `top_` entries of both builds |
@@ -121,8 +121,8 @@ measured it.
 | Bank-conflict freedom of every pass type, 8 x 25, 8 x 125, 32 x 25 | proved, k-induction | proof | `formal_transform` |
 | Ordered, exactly-once job records (job intake unit, abstract neighbours) | proved, k-induction | proof | `formal_sequencer` |
 | OK records against the detect reference on the recorded correlation outputs | equal in every field | bit-exact | `top_` entries of `make ci`, both builds |
-| Line and branch coverage of the RTL, whole design | 98.8 % and 98.8 % | 90 % | `coverage` |
-| Lowest unit coverage (host lines, store branches) | 96.9 % and 96.6 % | 90 % | `coverage` |
+| Line and branch coverage of the RTL, whole design | 99.0 % and 98.8 % | 90 % | `coverage` |
+| Lowest unit coverage (host lines, store branches) | 97.1 % and 96.6 % | 90 % | `coverage` |
 | Cover points of the test plan hit in every build where they apply | 89 of 96, 7 excluded as unreachable | every point | `cover_points` |
 | Mutants killed, 30 rows over every unit, half in control logic | 30 of 30, none waived | every row killed or waived, at most two waived | `mutants` of `make ci`, `make mutants` |
 | Worst setup slack at 600 MHz before placement, narrowband and wideband | +103.6 ps and +111.4 ps | 0 ps or better | `make synth`, `make synth SYN_BUILD=wb` |
@@ -216,6 +216,9 @@ the document section that gives more.
 - The detection sweeps are not in `make ci`, because they would take it past
   its time on two cores, so CI does not check the detection rate on each
   landing (Anticosti-ACQ implementation and sign-off, section 5).
-- `.ci/run` leaves 27 minutes of its 120-minute limit on two cores, and its
-  time on eight free cores is unknown, because the eight-core run shared the
-  machine (Anticosti-ACQ implementation and sign-off, section 5).
+- `.ci/run` would exceed its 120-minute limit on two cores, by an estimate
+  from its processor time (16,045 s against 11,045 s before), because the
+  shared multiplier's carry-save tree simulates far more slowly than the
+  native multiplies it replaced in the store, detect and replica. Its
+  two-core time has not been measured since (Anticosti-ACQ implementation
+  and sign-off, section 5).
