@@ -217,8 +217,8 @@ the document section that gives more.
   its time on two cores, so CI does not check the detection rate on each
   landing (Anticosti-ACQ implementation and sign-off, section 5).
 - `.ci/run` would exceed its 120-minute limit on two cores, by an estimate
-  from its processor time (16,045 s against 11,045 s before), because the
-  shared multiplier's carry-save tree simulates far more slowly than the
-  native multiplies it replaced in the store, detect and replica. Its
-  two-core time has not been measured since (Anticosti-ACQ implementation
-  and sign-off, section 5).
+  from its processor time (16,045 s on eight cores against 11,157 s
+  before), because the shared multiplier's carry-save tree simulates far
+  more slowly than the native multiplies it replaced in the store, detect
+  and replica. Its two-core time has not been measured since (Anticosti-ACQ
+  implementation and sign-off, section 5).
