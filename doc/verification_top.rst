@@ -46,7 +46,8 @@ The engine clock runs at 600 MHz. The front-end clock runs at 5 MHz
 1.3 engine clocks per sample elsewhere, which shortens capture by a factor of
 92 (narrowband) or 23 (wideband) without changing what the engine sees per
 sample. Where capture must run while a job searches, the front end leaves 9
-of 10 ``fe_clk`` cycles idle.
+of 10 ``fe_clk`` cycles idle. The tests of section 6.2 also run it at 4.5
+and 8 engine clocks per sample.
 Every build is compiled once with ``--assert``, ``--x-assign unique`` and
 ``--x-initial unique``, and every run starts from ``+verilator+rand+reset+2``
 with a fixed seed.
@@ -94,6 +95,18 @@ engine in its first clock out of reset. The register port is checked
 for stable B and R responses, for responses only to open requests, and for no
 response VALID during reset. A checked register access that a reset or a
 time-out cuts short fails, because its response was never compared.
+
+Two commands time the register port to a few clocks. A fast poll reads a
+register with no gap between reads and logs the clocks at which its last two
+reads were accepted and at which the last was answered. A timed write has its
+own limit for the AW and W handshakes and logs the clock that accepted it,
+the later of the two handshakes. It also logs the sample on the front-end
+pins at a given rising edge of ``fe_clk`` after that clock, where an edge at
+the very time of the clock edge does not count, and it can run a read of
+another register beside the write. The front end logs the clock count at the
+``fe_clk`` edge that takes the last sample of every play. The register driver
+issues one write at a time and waits for its response, so a write that the
+engine holds also holds the command script.
 
 The interrupt watcher logs every edge of ``irq``. A test that expects a level
 allows 16 clocks for it after the register access that changes it, because
@@ -528,147 +541,164 @@ reach fails that test.
 
 .. table:: Table 11. Test plan
 
-   ========================  ==================  ======  ==============================================  ==========================================
-   Feature                   Test                Build   Check                                           Cover point
-   ========================  ==================  ======  ==============================================  ==========================================
-   Model                     model               None    Planted satellites, N^4, layouts, checker,      Checker fails a corrupted transform, a
-                                                         schedule replay against the sequencer's table   span of 6,001 and a transform that never
-                                                                                                         ends
-   Registers                 registers,          NB, WB  ID, BUILD, masks, RO writes, unmapped SLVERR,   Read accepted in or after the write's
-                             wb_registers                ring registers locked while enabled, W1C, irq,  clock
-                                                         read and write in one clock, CAP_BLOCKS of 128
-                                                         to 255 read back, one-shot K = 0 CAPTURE_DONE
-   Search, three satellites  basic, wb_basic     NB, WB  Record against model, RECORD interrupt,         One OK record
-                                                         transform order
-   Detection agreement       sweep               NB      Peak position agreement, ratio within 0.1 dB,   200 trials at 40 dB-Hz, 4 codes per
-                                                         transform order                                 snapshot
-   Wideband detection        wb_sweep,           WB      As sweep                                        40 trials, or 200 in five groups of 40 of
-                             wb_sweep_long                                                               which the first is that of wb_sweep, at
-                                                                                                         40 dB-Hz, 4 codes per snapshot
-   Search speed              speed, speed_long   NB      Cycles per code per block at T = 1, 8, 9, 16    T above S (17) and T = 64
-                                                         and 17, and at T = 64
-   Transform schedule        speed, speed_long   NB      Transform order of Table 9 at T = 1, 8, 9, 16,  T between S/2 and S, T between S and 2S,
-                                                         17 and 64, and of repeated T = 8 and T = 9      stored spectra reused
-                                                         jobs
-   Wideband schedule         wb_schedule,        WB      Transform order of Table 9 at T = 1, 4, 5 and   T above S (5) and T = 15
-                             wb_t15                      15, and of a repeated T = 1 job
-   Code phase wrap           corners             NB      Peak at 4,999 and across 4,999 to 0             Model peak at 4,999 and at 4,999 or 0
-   Doppler edges, midway     corners             NB      Cells 0 and 41, midway between 22 and 23        Model peak in those cells
-   Strong and weak           corners             NB      Two codes 20 dB apart, T = 4                    Both records OK
-   Zero and constant input   zero_constant,      NB, WB  No detection, ZERO_POWER for all-zero wideband  ZERO_POWER interrupt (wideband)
-                             wb_zero_constant            input
-   Disparate exponents       disparate           NB      T = 4 with loud and quiet blocks                Record OK
-   All-zero block            wb_zero_block       WB      T = 2 with one all-zero block, record against   Model of the job equal to the search of
-                                                         the model                                       the nonzero block
-   Back-to-back jobs         back_to_back        NB      Four queued jobs, different codes, slow memory  Stalled chip and descriptor AR and R,
-                                                         on every channel, stall counts of the memory    stalled record AW, W and B handshakes
-                                                         model
-   Clipped spectrum reuse    clip_reuse          NB      Both records SATURATED                          A data transform with ``done_sat``
-   Descriptor error          desc_error          NB      DESC_ERROR for SLVERR and one DECERR beat       Jobs before and after are OK
-   Chip error                code_error          NB      CODE_ERROR, next job OK                         SLVERR on the last chip word
-   Bad descriptor            bad_descriptor,     NB, WB  BAD_DESCRIPTOR for T = 0, T above maximum, 127  Every reserved field, both rings of four
-                             wb_limits                   and reserved bits in each word, ring indexes    entries wrap
-                                                         in DESC_INDEX
-   Data unavailable          data_unavailable    NB      Older than OLDEST_EPOCH, across a restart,      A job waiting when capture stops
-                                                         after one-shot, waiting when capture stops
-   Record write error        record_error        NB      HALTED, ERROR, no write while halted, the same  One failed write at entry 1
-                                                         record rewritten after RESUME
-   Result ring full          ring_full           NB      Engine waits until RES_CONS moves               Ring of two entries, wrap
-   Abort                     abort               NB      Idle, after the last transform start and        Each case reached by transform count or
-                                                         in the record write are dropped, and            write address
-                                                         mid-search only the target is ABORTED
-   Engine reset              reset_engine        NB      Register access in the first clock, reset       Reset inside a read burst and inside a
-                                                         values, full job after                          record write burst
-   Front-end reset           reset_frontend      NB      CAPTURE_GAP, old epochs dropped, restart at     Reset mid-block, mid-job and while a job
-                                                         the next aligned epoch, first sample at the     waits
-                                                         eighth edge, running job OK, waiting job
-                                                         DATA_UNAVAILABLE
-   Stored spectra and gaps   tag_gap             NB      Job on epochs 2 to 5 across a front-end reset   Job on stored epochs after a front-end
-                                                         DATA_UNAVAILABLE although 2 and 3 are stored,   reset
-                                                         OLDEST_EPOCH at the restart epoch 4 or 8, job
-                                                         after the gap OK
-   Capture modes             capture_modes       NB      One-shot K, CAPTURE_DONE, continuous, stop      A job waiting for blocks being captured
-                                                         drops the partial block
-   Residency                 residency,          NB, WB  Job at OLDEST_EPOCH OK, one older               Pause inside the block overwriting
-                             wb_residency                DATA_UNAVAILABLE, OVERRUN                       OLDEST_EPOCH - 1
-   Wideband limits           wb_limits, wb_t15   WB      T = 16 BAD_DESCRIPTOR, T = 15 OK in continuous  OVERRUN during the T = 15 job
-                                                         capture
-   Overrun restart           overrun_restart     NB      Window held while a pinned job pauses capture,  Jobs on epochs dropped in the pause and
-                                                         restart at the next aligned epoch, later job    one after the restart
-                                                         OK against the model
-   Unaligned start           unaligned_start     NB      START at epochs 1, 6 and 11 restarts at 4, 8    Jobs on counted but unwritten blocks
-                                                         and 12, window registers, records
-   Front-end overflow        fe_overflow         NB      CAPTURE_OVERFLOW, CAPTURE_GAP and irq, window   A word dropped at a full FIFO
-                                                         cleared, later job OK
-   Past block                past_epoch          NB      DATA_UNAVAILABLE at once for a past block that  Job taken while the window is empty
-                                                         is not resident, one-shot of K = 200 with
-                                                         CAPTURE_DONE, window and a job on its last
-                                                         block
-   Zero power                zero_power          WB      ZERO_POWER in the record, IRQ_STATUS and irq    All-zero wideband block
-   Abort while waiting       abort_waiting       NB      ABORTED record and ABORT_SEQ                    Job waiting for its block
-   Abort states              abort_states,       NB, WB  Idle abort dropped, aborts swept over the       Aborts inside the first descriptor read,
-                             wb_abort_states             descriptor and chip fetches give an ABORTED     the first chip read and a correlation
-                                                         record or ABORT_DROPPED and an OK record, a     transform, and (NB) between the last done
-                                                         correlation abort taken with the searched       and the record write and inside the
-                                                         job's ABORT_SEQ, later ones dropped             record write
-   Early abort               abort_early         NB      ABORTED records with the searched job's         Aborts in a code and in a data transform
-                                                         ABORT_SEQ, a later job OK
-   Descriptor queue full     abort_states,       NB, WB  DESC_CONS at most two ahead of the searched     Four jobs queued behind an idle engine
-                             wb_abort_states             job, the fourth descriptor read only after
-                                                         its abort, queued jobs untouched
-   Transfer errors           axi_errors,         NB, WB  DESC_ERROR for DECERR on every beat,            Chip burst past a 4 KB boundary, beat in
-                             wb_axi_errors               CODE_ERROR for DECERR and SLVERR, HALTED on a   the last chip burst, two halts in one run
-                                                         DECERR and a SLVERR record write, the same
-                                                         record rewritten after RESUME
-   Record corners            peak_corners,       NB, WB  Record against the model, and the model grid    Peak at index 0 in cell 41, second peak
-                             wb_peak_corners             checked for the property aimed at               at distance E + 1 below an excluded
-                                                                                                         point, tie of cells 5 and 36, tie of
-                                                                                                         indexes 800 and 3,300 (NB)
-   Capture mode changes      capture_changes     NB      Stop of a one-shot, continuous, one-shot and    One-shot stopped, one-shot started while
-                                                         continuous started while capture runs, window   continuous or one-shot runs, continuous
-                                                         registers, CAPTURE_DONE, jobs on the newest     started while one-shot runs
-                                                         and on dropped blocks
-   Front-end reset by mode   fe_reset_modes      NB      Running job OK across a reset in one-shot and   Sample offered at the edge that samples
-                                                         in stopped capture, CAPTURE_GAP only while      ``fe_rst_n`` high, first sample at the
-                                                         capture runs, window kept while stopped         eighth edge, job on the restarted block
-   First clock after reset   reset_first_clock   NB      ID read and IRQ_ENABLE write valid as rst_n     Both requests valid in the first clock,
-                                                         rises answered OKAY with the right values,      records before and after the reset
-                                                         reset values, a job after
-   Stored spectra reuse      stored_after_wrap   NB      Job on a block that left the ring, OK from      Epoch 0 older than OLDEST_EPOCH, another
-                                                         its stored spectra with no data transform       centre DATA_UNAVAILABLE
-   Wideband host corners     wb_host_cover       WB      Reset values after rst_n with requests valid    Requests in the first clock, rst_n in a
-                                                         as it rises and in a read and a write burst,    descriptor read and a record write,
-                                                         ring of two entries, ABORTED records and        backpressure on AR, AW and W, ring full,
-                                                         ABORT_SEQ, DESC_ERROR, T = 2 OK after them,     aborts while waiting, in a code and a data
-                                                         a job on epoch 0 after it left the ring OK      transform, after the last done and in the
-                                                         with no data transform, late aborts dropped     record write, descriptor SLVERR, group of
-                                                                                                         S/2 blocks, model peak at N - 1
-   Wideband capture corners  wb_capture_cover    WB      One job OK across fe_rst_n in continuous,       fe_rst_n in each mode with the job
-                                                         one-shot and stopped capture, CAPTURE_GAP       searched, sample at the edge that samples
-                                                         only while capture runs, window kept while      ``fe_rst_n`` high, continuous to one-shot,
-                                                         stopped, DATA_UNAVAILABLE for the same centre   one-shot to continuous and continuous to
-                                                         across the gaps, a later job OK                 stop, tags flushed after the gaps
-   Sparse spectra            sparse_spectra      NB      Constant code and blocks with no data bin at    Correlations with an all-zero input, tie
-                                                         most cells, records against the model, and      of cells 12 and 28, ZERO_POWER record
-                                                         the zero-power record where every data bin      and interrupt (narrowband)
-                                                         of the cells is below 2^-19 of the largest
-   All-zero block            wb_zero_block       WB      T = 2 with an all-zero block, record against    Correlations of the zero block with
-                                                         the model                                       their exponent held at -128
-   Ties of nonzero powers    ties                NB      Cells 15 and 26 tied at every index, cell 20    Ties in the captured powers at the peak
-                                                         tied every 625 points with the peak at 100 and  and for the second peak, the same as the
-                                                         725 in lane 0, and with the second peak at      model's
-                                                         1,125 and 1,750 in lane 1, record positions by
-                                                         the tie rule on the model's ties (section 3.3)
-   Wideband ties             wb_ties,            WB      Cells 15 and 26 tied at every index, and cell   As ties
-                             wb_lane_ties                20 tied every 625 points with seven tied
-                                                         values in lane 0, as ties
-   Every transform           every test          NB, WB  SQNR of 50 dB against ``numpy.fft.fft``, span   Code, data and correlation kinds
-                                                         within the transform speed, transform
-                                                         protocol, code and data inputs within 40 dB of
-                                                         the model's replica and wipe-off
-   Every OK record           every test          NB, WB  Exact against the detect reference on the       None
-                                                         captured correlation outputs (section 3.1)
-   ========================  ==================  ======  ==============================================  ==========================================
+   ========================  ==========================  ======  ==============================================  ==========================================
+   Feature                   Test                        Build   Check                                           Cover point
+   ========================  ==========================  ======  ==============================================  ==========================================
+   Model                     model                       None    Planted satellites, N^4, layouts, checker,      Checker fails a corrupted transform, a
+                                                                 schedule replay against the sequencer's table   span of 6,001 and a transform that never
+                                                                                                                 ends
+   Registers                 registers,                  NB, WB  ID, BUILD, masks, RO writes, unmapped SLVERR,   Read accepted in or after the write's
+                             wb_registers                        ring registers locked while enabled, W1C, irq,  clock
+                                                                 read and write in one clock, CAP_BLOCKS of 128
+                                                                 to 255 read back, one-shot K = 0 CAPTURE_DONE
+   Search, three satellites  basic, wb_basic             NB, WB  Record against model, RECORD interrupt,         One OK record
+                                                                 transform order
+   Detection agreement       sweep                       NB      Peak position agreement, ratio within 0.1 dB,   200 trials at 40 dB-Hz, 4 codes per
+                                                                 transform order                                 snapshot
+   Wideband detection        wb_sweep,                   WB      As sweep                                        40 trials, or 200 in five groups of 40 of
+                             wb_sweep_long                                                                       which the first is that of wb_sweep, at
+                                                                                                                 40 dB-Hz, 4 codes per snapshot
+   Search speed              speed, speed_long           NB      Cycles per code per block at T = 1, 8, 9, 16    T above S (17) and T = 64
+                                                                 and 17, and at T = 64
+   Transform schedule        speed, speed_long           NB      Transform order of Table 9 at T = 1, 8, 9, 16,  T between S/2 and S, T between S and 2S,
+                                                                 17 and 64, and of repeated T = 8 and T = 9      stored spectra reused
+                                                                 jobs
+   Wideband schedule         wb_schedule,                WB      Transform order of Table 9 at T = 1, 4, 5 and   T above S (5) and T = 15
+                             wb_t15                              15, and of a repeated T = 1 job
+   Code phase wrap           corners                     NB      Peak at 4,999 and across 4,999 to 0             Model peak at 4,999 and at 4,999 or 0
+   Doppler edges, midway     corners                     NB      Cells 0 and 41, midway between 22 and 23        Model peak in those cells
+   Strong and weak           corners                     NB      Two codes 20 dB apart, T = 4                    Both records OK
+   Zero and constant input   zero_constant,              NB, WB  No detection, ZERO_POWER for all-zero wideband  ZERO_POWER interrupt (wideband)
+                             wb_zero_constant                    input
+   Disparate exponents       disparate                   NB      T = 4 with loud and quiet blocks                Record OK
+   All-zero block            wb_zero_block               WB      T = 2 with one all-zero block, record against   Model of the job equal to the search of
+                                                                 the model                                       the nonzero block
+   Back-to-back jobs         back_to_back                NB      Four queued jobs, different codes, slow memory  Stalled chip and descriptor AR and R,
+                                                                 on every channel, stall counts of the memory    stalled record AW, W and B handshakes
+                                                                 model
+   Clipped spectrum reuse    clip_reuse                  NB      Both records SATURATED                          A data transform with ``done_sat``
+   Descriptor error          desc_error                  NB      DESC_ERROR for SLVERR and one DECERR beat       Jobs before and after are OK
+   Chip error                code_error                  NB      CODE_ERROR, next job OK                         SLVERR on the last chip word
+   Bad descriptor            bad_descriptor,             NB, WB  BAD_DESCRIPTOR for T = 0, T above maximum, 127  Every reserved field, both rings of four
+                             wb_limits                           and reserved bits in each word, ring indexes    entries wrap
+                                                                 in DESC_INDEX
+   Data unavailable          data_unavailable            NB      Older than OLDEST_EPOCH, across a restart,      A job waiting when capture stops
+                                                                 after one-shot, waiting when capture stops
+   Record write error        record_error                NB      HALTED, ERROR, no write while halted, the same  One failed write at entry 1
+                                                                 record rewritten after RESUME
+   Result ring full          ring_full                   NB      Engine waits until RES_CONS moves               Ring of two entries, wrap
+   Abort                     abort                       NB      Idle, after the last transform start and        Each case reached by transform count or
+                                                                 in the record write are dropped, and            write address
+                                                                 mid-search only the target is ABORTED
+   Engine reset              reset_engine                NB      Register access in the first clock, reset       Reset inside a read burst and inside a
+                                                                 values, full job after                          record write burst
+   Front-end reset           reset_frontend              NB      CAPTURE_GAP, old epochs dropped, restart at     Reset mid-block, mid-job and while a job
+                                                                 the next aligned epoch, first sample at the     waits
+                                                                 eighth edge, running job OK, waiting job
+                                                                 DATA_UNAVAILABLE
+   Stored spectra and gaps   tag_gap                     NB      Job on epochs 2 to 5 across a front-end reset   Job on stored epochs after a front-end
+                                                                 DATA_UNAVAILABLE although 2 and 3 are stored,   reset
+                                                                 OLDEST_EPOCH at the restart epoch 4 or 8, job
+                                                                 after the gap OK
+   Capture modes             capture_modes               NB      One-shot K, CAPTURE_DONE, continuous, stop      A job waiting for blocks being captured
+                                                                 drops the partial block
+   Residency                 residency,                  NB, WB  Job at OLDEST_EPOCH OK, one older               Pause inside the block overwriting
+                             wb_residency                        DATA_UNAVAILABLE, OVERRUN                       OLDEST_EPOCH - 1
+   Wideband limits           wb_limits, wb_t15           WB      T = 16 BAD_DESCRIPTOR, T = 15 OK in continuous  OVERRUN during the T = 15 job
+                                                                 capture
+   Overrun restart           overrun_restart             NB      Window held while a pinned job pauses capture,  Jobs on epochs dropped in the pause and
+                                                                 restart at the next aligned epoch, later job    one after the restart
+                                                                 OK against the model
+   Unaligned start           unaligned_start             NB      START at epochs 1, 6 and 11 restarts at 4, 8    Jobs on counted but unwritten blocks
+                                                                 and 12, window registers, records
+   Front-end overflow        fe_overflow                 NB      CAPTURE_OVERFLOW, CAPTURE_GAP and irq, window   A word dropped at a full FIFO
+                                                                 cleared, later job OK
+   Past block                past_epoch                  NB      DATA_UNAVAILABLE at once for a past block that  Job taken while the window is empty
+                                                                 is not resident, one-shot of K = 200 with
+                                                                 CAPTURE_DONE, window and a job on its last
+                                                                 block
+   Block completion          capture_end_one_shot        NB      Every block complete within the bound of        Last block of a one-shot ending 0, 8, 16
+                                                                 section 6.2, each one-shot stopped with         and 24 samples into a word, starts in
+                                                                 CAPTURE_DONE, window registers, job on a block  every quarter of the aligned group
+                                                                 followed by nothing
+   Block completion in       capture_end_continuous      NB      As capture_end_one_shot, block kept by a stop   fe_valid low after every block end
+   continuous capture                                            2,000 clocks after its last sample, jobs on     position, blocks back to back, starts in
+                                                                 blocks whose first word holds the end of the    every quarter
+                                                                 block before
+   Wideband block            wb_capture_end              WB      As capture_end_one_shot for a one-shot and for  Blocks ending on a word
+   completion                                                    a stop after one block, job on the kept block
+   START after rst_n         capture_start_reset,        NB, WB  Record of a job on the one-shot block against   rst_n for 4 clocks in mid-block, START
+                             capture_start_reset_fast,           the block from sample 0 (section 6.2), read     about 8 clocks after it with samples at
+                             wb_capture_start_reset              and write in the first clock answered           every edge, fe_clk at 5 MHz and at 8 clk
+                                                                                                                 periods
+   START during fe_rst_n     capture_start_fe_reset      NB      START accepted only after fe_rst_n rises,       START presented while fe_rst_n is low,
+                                                                 record against the block from sample 0, no      read beside the held write
+                                                                 CAPTURE_GAP
+   Zero power                zero_power                  WB      ZERO_POWER in the record, IRQ_STATUS and irq    All-zero wideband block
+   Abort while waiting       abort_waiting               NB      ABORTED record and ABORT_SEQ                    Job waiting for its block
+   Abort states              abort_states,               NB, WB  Idle abort dropped, aborts swept over the       Aborts inside the first descriptor read,
+                             wb_abort_states                     descriptor and chip fetches give an ABORTED     the first chip read and a correlation
+                                                                 record or ABORT_DROPPED and an OK record, a     transform, and (NB) between the last done
+                                                                 correlation abort taken with the searched       and the record write and inside the
+                                                                 job's ABORT_SEQ, later ones dropped             record write
+   Early abort               abort_early                 NB      ABORTED records with the searched job's         Aborts in a code and in a data transform
+                                                                 ABORT_SEQ, a later job OK
+   Descriptor queue full     abort_states,               NB, WB  DESC_CONS at most two ahead of the searched     Four jobs queued behind an idle engine
+                             wb_abort_states                     job, the fourth descriptor read only after
+                                                                 its abort, queued jobs untouched
+   Transfer errors           axi_errors,                 NB, WB  DESC_ERROR for DECERR on every beat,            Chip burst past a 4 KB boundary, beat in
+                             wb_axi_errors                       CODE_ERROR for DECERR and SLVERR, HALTED on a   the last chip burst, two halts in one run
+                                                                 DECERR and a SLVERR record write, the same
+                                                                 record rewritten after RESUME
+   Record corners            peak_corners,               NB, WB  Record against the model, and the model grid    Peak at index 0 in cell 41, second peak
+                             wb_peak_corners                     checked for the property aimed at               at distance E + 1 below an excluded
+                                                                                                                 point, tie of cells 5 and 36, tie of
+                                                                                                                 indexes 800 and 3,300 (NB)
+   Capture mode changes      capture_changes             NB      Stop of a one-shot, continuous, one-shot and    One-shot stopped, one-shot started while
+                                                                 continuous started while capture runs, window   continuous or one-shot runs, continuous
+                                                                 registers, CAPTURE_DONE, jobs on the newest     started while one-shot runs
+                                                                 and on dropped blocks
+   Front-end reset by mode   fe_reset_modes              NB      Running job OK across a reset in one-shot and   Sample offered at the edge that samples
+                                                                 in stopped capture, CAPTURE_GAP only while      ``fe_rst_n`` high, first sample at the
+                                                                 capture runs, window kept while stopped         eighth edge, job on the restarted block
+   First clock after reset   reset_first_clock           NB      ID read and IRQ_ENABLE write valid as rst_n     Both requests valid in the first clock,
+                                                                 rises answered OKAY with the right values,      records before and after the reset
+                                                                 reset values, a job after
+   Stored spectra reuse      stored_after_wrap           NB      Job on a block that left the ring, OK from      Epoch 0 older than OLDEST_EPOCH, another
+                                                                 its stored spectra with no data transform       centre DATA_UNAVAILABLE
+   Wideband host corners     wb_host_cover               WB      Reset values after rst_n with requests valid    Requests in the first clock, rst_n in a
+                                                                 as it rises and in a read and a write burst,    descriptor read and a record write,
+                                                                 ring of two entries, ABORTED records and        backpressure on AR, AW and W, ring full,
+                                                                 ABORT_SEQ, DESC_ERROR, T = 2 OK after them,     aborts while waiting, in a code and a data
+                                                                 a job on epoch 0 after it left the ring OK      transform, after the last done and in the
+                                                                 with no data transform, late aborts dropped     record write, descriptor SLVERR, group of
+                                                                                                                 S/2 blocks, model peak at N - 1
+   Wideband capture corners  wb_capture_cover            WB      One job OK across fe_rst_n in continuous,       fe_rst_n in each mode with the job
+                                                                 one-shot and stopped capture, CAPTURE_GAP       searched, sample at the edge that samples
+                                                                 only while capture runs, window kept while      ``fe_rst_n`` high, continuous to one-shot,
+                                                                 stopped, DATA_UNAVAILABLE for the same centre   one-shot to continuous and continuous to
+                                                                 across the gaps, a later job OK                 stop, tags flushed after the gaps
+   Sparse spectra            sparse_spectra              NB      Constant code and blocks with no data bin at    Correlations with an all-zero input, tie
+                                                                 most cells, records against the model, and      of cells 12 and 28, ZERO_POWER record
+                                                                 the zero-power record where every data bin      and interrupt (narrowband)
+                                                                 of the cells is below 2^-19 of the largest
+   All-zero block            wb_zero_block               WB      T = 2 with an all-zero block, record against    Correlations of the zero block with
+                                                                 the model                                       their exponent held at -128
+   Ties of nonzero powers    ties                        NB      Cells 15 and 26 tied at every index, cell 20    Ties in the captured powers at the peak
+                                                                 tied every 625 points with the peak at 100 and  and for the second peak, the same as the
+                                                                 725 in lane 0, and with the second peak at      model's
+                                                                 1,125 and 1,750 in lane 1, record positions by
+                                                                 the tie rule on the model's ties (section 3.3)
+   Wideband ties             wb_ties,                    WB      Cells 15 and 26 tied at every index, and cell   As ties
+                             wb_lane_ties                        20 tied every 625 points with seven tied
+                                                                 values in lane 0, as ties
+   Every transform           every test                  NB, WB  SQNR of 50 dB against ``numpy.fft.fft``, span   Code, data and correlation kinds
+                                                                 within the transform speed, transform
+                                                                 protocol, code and data inputs within 40 dB of
+                                                                 the model's replica and wipe-off
+   Every OK record           every test                  NB, WB  Exact against the detect reference on the       None
+                                                                 captured correlation outputs (section 3.1)
+   ========================  ==========================  ======  ==============================================  ==========================================
 
 The tests ``speed_long``, ``wb_residency``, ``wb_t15``, ``wb_sweep`` and
 ``wb_sweep_long`` are long and run with the argument ``long``.
@@ -676,8 +706,9 @@ The tests ``speed_long``, ``wb_residency``, ``wb_t15``, ``wb_sweep`` and
 The top-level tests do not cover an interrupt event that meets its W1C clear
 in the same clock, because it cannot be placed from the ports at a known
 clock. No test runs a wideband one-shot with K above D - 1. The tests
-``overrun_restart``, ``unaligned_start``, ``fe_overflow`` and ``past_epoch``
-are in ``dv/top/top_capture_tests.py``, and ``zero_power`` and
+``overrun_restart``, ``unaligned_start``, ``fe_overflow``, ``past_epoch`` and
+the tests of section 6.2 are in ``dv/top/top_capture_tests.py``, and
+``zero_power`` and
 ``abort_waiting`` in ``dv/mutants/top_mutant_tests.py``, which runs them with
 its own command.
 The tests ``abort_states``, ``wb_abort_states``, ``abort_early``,
@@ -762,6 +793,66 @@ The engine computes the tied values with its own rounding, so the float64
 comparison holds the record of a planted tie to the tolerance of Table 4
 around the model's peak. The exact check of section 3.1 holds it to the lower
 cell and index where the design's own values tie.
+
+6.2 Capture timing
+------------------
+
+Seven tests time two capture rules of the interface specification at the
+ports. A block is complete, and EPOCH_VALID and NEWEST_EPOCH show it, within
+two ``fe_clk`` periods and 12 clk periods of the ``fe_clk`` edge that takes
+its last sample, whatever follows on ``fe_valid``. A stream's sample 0 is the
+sample at the third rising edge of ``fe_clk`` after the clock that accepts
+the START write, and the register port accepts a START only while the sample
+FIFO is out of reset on both sides.
+
+Each block is played on its own, and the fast poll (section 1) reads the
+register that shows it while it plays, STATUS for the first block of a stream
+and NEWEST_EPOCH for the others. The delay runs from the ``fe_clk`` edge of
+the block's last sample to the answer of the first read that shows the
+block, which bounds it from above, and the read before gives the lower
+bound, about three clocks less. A test fails when the upper bound exceeds the
+limit, and prints the worst upper bound as ``block_complete_delay_worst``.
+
+The snapshot words of a stream start at its restart epoch, so a narrowband
+block ends 8, 16, 24 or 0 samples into a word as its epoch is 4k, 4k + 1,
+4k + 2 or 4k + 3. ``capture_end_one_shot`` runs the front end at 4.5 clk
+periods. It first takes a one-shot of one block from epoch 0 with ``fe_valid``
+low after it, then a job on that block and a stop write, so a block that
+never completes ends its job with DATA_UNAVAILABLE. rst_n then returns the
+epoch counter to 0, and one-shots of 3, 1, 2 and 4 blocks start at epochs 0,
+3, 5 and 10, one in each quarter of the aligned group, so that their last
+blocks end at every position in a word. ``capture_end_continuous`` runs the
+front end at 1.3 clk periods and opens streams at epochs 0, 6, 12 and 13,
+with ``fe_valid`` low for 600 clocks after every block or with blocks back to
+back. Its jobs on epochs 9, 10 and 11 take blocks whose first word also holds
+the end of the block before, captured with ``fe_valid`` low at every block end
+and idle cycles inside the plays. A last stream of one block from epoch 19
+is stopped 2,000 clocks after its last sample, and a job on the block must be
+OK. The streams and one-shots between the first and the last end with a
+third of a block more, which a stopped capture drops. A design that needs
+later samples to complete a block then fails the timing of that stream only,
+and its epoch counter keeps to the specification for the streams after it.
+``wb_capture_end`` runs a one-shot of one block and a stream stopped after
+one block in the wideband build, whose blocks end on a word.
+
+The START tests write the one-shot START of one block with the timed write
+while samples flow at every ``fe_clk`` edge, and take sample 0 from the
+sample that the timed write logs at the third edge. The expected record of
+the job on that block is computed after the run from the block that starts
+there. With one satellite and no data bit, a stream that opens late gives a
+PEAK_INDEX that differs from the model's by the samples missed.
+``capture_start_reset`` (5 MHz), ``capture_start_reset_fast`` and
+``wb_capture_start_reset`` (8 clk periods) hold rst_n low for 4 clocks 300
+samples into a block of continuous capture, with a read of ID and a write of
+IRQ_ENABLE in the first clock after it, and write CAP_BLOCKS and the START
+at once. ``capture_start_fe_reset`` (8 clk periods) writes the START 4
+``fe_clk`` periods into a front-end reset of 24 cycles with junk offered. It
+requires the START to be accepted after ``fe_rst_n`` rises, and no
+CAPTURE_GAP, because capture was stopped while the reset lasted. The
+testbench lets a START wait 64 ``fe_clk`` periods, past the end of any
+front-end reset, and each test prints the wait as ``start_accept``. A read
+of STATUS starts 4 clocks after the START is presented, and when the START
+waits longer the read must be answered before it is accepted.
 
 7. RTL cover points
 ===================
@@ -1064,6 +1155,9 @@ parts and combining check run in ``make nb-sweep-200``, and
    transform_cycles_worst, per kind    every test          At most 6,000 (NB) or 27,500 (WB) clocks
    data_transforms,                    Table 9             Equal to the replay, printed beside it and
    correlation_transforms                                  beside the plan's count
+   block_complete_delay_worst          Section 6.2         At most two fe_clk periods and 12 clk periods
+                                                           after the fe_clk edge of the last sample
+   start_accept                        Section 6.2         None, printed for information
    ==================================  ==================  ===============================================
 
 A search is timed from the DESC_PROD write to the write response of its
@@ -1267,17 +1361,34 @@ reason. Table 19 gives the list.
 
 .. table:: Table 19. Known failures
 
-   ==================  =============  ============================================================
-   Entry               Target         Reason
-   ==================  =============  ============================================================
-   ``top_clip_reuse``  ``make ci``    No data transform clips on full-scale constant input, and
-                                      the bounds of the specification keep every first pass below
-                                      the clip, so the reuse of a clipped spectrum cannot be
-                                      exercised from the ports
-   ``top_wb_sweep``    ``make long``  Applies the 99 % agreement target to the first 40 wideband
-                                      trials alone, where it allows no miss, and misses the
-                                      near-tie of PRN 46 of snapshot 2000 (section 9)
-   ==================  =============  ============================================================
+   ================================  =============  ============================================================
+   Entry                             Target         Reason
+   ================================  =============  ============================================================
+   ``top_clip_reuse``                ``make ci``    No data transform clips on full-scale constant input, and
+                                                    the bounds of the specification keep every first pass below
+                                                    the clip, so the reuse of a clipped spectrum cannot be
+                                                    exercised from the ports
+   ``top_wb_sweep``                  ``make long``  Applies the 99 % agreement target to the first 40 wideband
+                                                    trials alone, where it allows no miss, and misses the
+                                                    near-tie of PRN 46 of snapshot 2000 (section 9)
+   ``top_capture_end_one_shot``      ``make ci``    A narrowband block completes only when later samples arrive,
+                                                    unless its stream started at an aligned epoch and its last
+                                                    sample ends a snapshot word, so a one-shot ending otherwise
+                                                    stays running without CAPTURE_DONE and its job ends
+                                                    DATA_UNAVAILABLE
+   ``top_capture_end_continuous``    ``make ci``    As top_capture_end_one_shot in continuous capture, where
+                                                    such a block is lost when capture stops after it
+   ``top_capture_start_reset``       ``make ci``    A START accepted soon after rst_n opens the stream 6 samples
+                                                    after sample 0, so the record's PEAK_INDEX is 6 below the
+                                                    model's
+   ``top_capture_start_reset_fast``  ``make ci``    As top_capture_start_reset, with the stream opened 4 samples
+                                                    late
+   ``top_wb_capture_start_reset``    ``make ci``    As top_capture_start_reset, with the stream opened 4 samples
+                                                    late
+   ``top_capture_start_fe_reset``    ``make ci``    A START is accepted while fe_rst_n is low, and the stream
+                                                    opens at the first sample taken after the reset instead of
+                                                    sample 0
+   ================================  =============  ============================================================
 
 No data transform of ``clip_reuse`` clips, so the test cannot show that a
 clipped spectrum is reused with SATURATED (section 11). The two halves of
@@ -1303,19 +1414,22 @@ passes (section 8.1).
 The tests take the following readings where the interface specification
 leaves a choice. They are avoided by the stimulus where possible.
 
-* The epoch numbering after a START while stopped at an unaligned epoch, or
-  after a front-end reset, is not fixed to a sample. The tests restart only at
-  an aligned epoch with no partial block, or use periodic streams.
+* The epoch numbering after a front-end reset is not fixed to a sample. The
+  tests restart there only at an aligned epoch with no partial block, or use
+  periodic streams. After a START it is fixed by sample 0 (section 6.2).
+* A one-shot started at an unaligned epoch counts its K blocks from the
+  restart epoch, so that the window then holds the K blocks, as section 8.1
+  of the interface specification says. ``capture_end_one_shot`` takes this
+  reading.
 * The record of a DESC_ERROR job has no defined TAG or START_EPOCH.
 * The outcome of a descriptor whose CHIP_ADDR has bits [2:0] set is not given,
   and no test writes one.
 * The value of BUILD bits [31:24] is not given. The test requires a nonzero
   value that divides the 21 cells of one offset.
 * The reset value of CTRL.ENABLE is not given and is not checked.
-* Whether a block may need samples after its own last sample to complete is
-  not given. A narrowband block ends inside a snapshot word unless its epoch
-  plus one is a multiple of 4, so the front-end model plays half a block more
-  after every one-shot capture, as a real front end would.
+* The tests other than those of section 6.2 play half a block more after
+  every one-shot capture, as a real front end would, so they do not depend on
+  how soon a block that ends inside a snapshot word completes.
 * Inputs that follow the front-end format cannot make a transform clip when
   every pass is scaled by its growth bound. If no data transform clips in
   ``clip_reuse``, the test fails, because the reuse of a clipped spectrum is

@@ -33,6 +33,11 @@ module aq_tb_frontend
   int unsigned checked_count = 0;
   int edges_released = 0;
 
+  // Clock count at the latest rising edge of fe_clk
+  longint unsigned edge_cycle = 0;
+
+  always @(posedge fe_clk) edge_cycle = cycle;
+
   function automatic int open_file(input int index);
     if (!files.exists(index)) begin
       string path;
@@ -130,6 +135,11 @@ module aq_tb_frontend
               end
               @(negedge fe_clk);
             end
+
+            // The rising edge just passed took the play's last sample
+            if (action.count > 0)
+              note($sformatf(
+                   "FELAST %0d %0d %0d", edge_cycle, action.file, action.first + action.count - 1));
           end
 
           // Reset, with junk samples offered throughout

@@ -296,6 +296,49 @@ class WriteBurst:
         self.response_cycle = None
 
 
+class FrontEndLast:
+    # Clock count at the fe_clk edge that took the last sample of a play
+    def __init__(self, fields):
+        self.cycle = int(fields[1])
+        self.file = int(fields[2])
+        self.index = int(fields[3])
+
+
+class FrontEndEdge:
+    # Sample on the front-end pins at a given fe_clk edge after a timed write
+    def __init__(self, fields):
+        self.accept = int(fields[1])
+        self.cycle = int(fields[2])
+        self.edges = int(fields[3])
+        self.valid = int(fields[4])
+        self.file = int(fields[5])
+        self.index = int(fields[6])
+
+
+class PollNow:
+    # Read before the last (accepted at previous), last read accepted and answered
+    def __init__(self, fields):
+        self.previous = int(fields[1])
+        self.accepted = int(fields[2])
+        self.answered = int(fields[3])
+        self.addr = int(fields[4], 16)
+        self.data = int(fields[5], 16)
+        self.matched = fields[6] == "1"
+        self.reads = int(fields[7])
+
+
+class TimedWrite:
+    def __init__(self, fields):
+        self.issued = int(fields[1])
+        self.accepted = int(fields[2])
+        self.addr = int(fields[3], 16)
+        self.data = int(fields[4], 16)
+        self.probe_accepted = int(fields[5])
+        self.probe_answered = int(fields[6])
+        self.probed = fields[7] == "1"
+        self.probe_data = int(fields[8], 16)
+
+
 class SimLog:
     def __init__(self, path):
         self.errors = []
@@ -310,6 +353,10 @@ class SimLog:
         self.fe_resets = []
         self.concurrent = []
         self.xf_progress = []
+        self.fe_last = []
+        self.fe_edges = []
+        self.polls_now = []
+        self.timed_writes = []
         self.stalls = {}
         self.done = None
         self.unparsed = []
@@ -359,6 +406,14 @@ class SimLog:
                                     int(fields[4]), int(fields[5], 16)))
         elif kind == "XF":
             self.xf_progress.append((int(fields[1]), int(fields[2])))
+        elif kind == "FELAST":
+            self.fe_last.append(FrontEndLast(fields))
+        elif kind == "FEEDGE":
+            self.fe_edges.append(FrontEndEdge(fields))
+        elif kind == "POLLNOW":
+            self.polls_now.append(PollNow(fields))
+        elif kind == "WRTIMED":
+            self.timed_writes.append(TimedWrite(fields))
         elif kind == "STALL" and len(fields) == 5 and fields[3].isdigit() \
                 and fields[4].isdigit():
             self.stalls[(fields[1], fields[2])] = (int(fields[3]), int(fields[4]))

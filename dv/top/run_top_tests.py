@@ -228,6 +228,22 @@ class Host:
         self.cmd("POLL", reg, expect, mask, timeout)
         self.spend(timeout)
 
+    # Poll with no gap between reads. Returns the index of its POLLNOW log line.
+    def poll_now(self, reg, expect, mask, timeout):
+        self.cmd("POLLNOW", reg, expect, mask, timeout)
+        self.spend(timeout)
+        return self.count("POLLNOW") - 1
+
+    # Write that the engine may hold for up to limit clocks, logging the sample at
+    # the given fe_clk edge after its acceptance, with an optional probe read beside it
+    def write_timed(self, reg, value, limit, edges, probe=None):
+        self.cmd("WRTIMED", reg, value, limit, edges, 0x1000 if probe is None else probe)
+        self.spend(limit + 100)
+        return self.count("WRTIMED") - 1
+
+    def count(self, op):
+        return sum(1 for line in self.lines if line.split()[0] == op)
+
     def wait(self, cycles):
         self.cmd("WAIT", cycles)
         self.spend(cycles)
@@ -281,6 +297,10 @@ class Host:
             count = len(self.samples[file]) - first
         self.cmd("FEPLAY", file, first, count, gap)
         return capture_budget(count, self.fe_half_ps, gap)
+
+    # Index of the FELAST log line of the latest play
+    def last_play(self):
+        return self.count("FEPLAY") - 1
 
     def fe_wait(self, timeout):
         self.cmd("FEWAIT", timeout)
@@ -360,6 +380,14 @@ class Host:
                 self.spend(job_budget(self.build, desc.blocks))
         self.write(DESC_PROD, self.desc_prod)
         return jobs
+
+    # rst_n for the given clocks, with a read of ID and a write valid as it rises,
+    # so both reach the engine in its first clock out of reset
+    def reset_with_requests(self, clocks, reg, value):
+        self.cmd("RSTREQ", clocks, ID, ID_VALUE, MASK32, reg, value)
+        self.spend(2000)
+        self.segment += 1
+        self.reset_state()
 
     def wait_records(self, timeout=None):
         if timeout is None:
@@ -646,6 +674,10 @@ class Case:
         self.stdout = ""
         self.cycles = None
 
+        # Called with the case and the outcome once the log is read, for blocks
+        # known only from the log. Returns the jobs whose blocks it set.
+        self.resolve = None
+
     # Write the case folder, run the simulator and parse what it left
     def run(self, outcome, expect_transforms=True):
         host = self.host
@@ -722,6 +754,9 @@ class Case:
         for line in self.log.unparsed[:5]:
             outcome.fail("unparsed log line: %s" % line)
 
+        if self.resolve is not None:
+            for job in self.resolve(self, outcome):
+                self.expect(job)
         self.check_memory_traffic(outcome)
         if self.ctx.gate:
             outcome.note("%s: gate level, transform monitor left out, transforms not checked" %

@@ -342,6 +342,10 @@ module tb_top
   // ---------------------------------------------------------------------------
   // Register driver
   // ---------------------------------------------------------------------------
+  // Clocks a write may wait for AWREADY and WREADY, raised by WRTIMED for a
+  // write that the register port may hold
+  int unsigned write_accept_limit = AXIL_TIMEOUT;
+
   task automatic axil_write(input logic [AXIL_ADDR_W-1:0] addr, input logic [31:0] data,
                             input bit skew, output logic [1:0] resp, output bit aborted,
                             output longint unsigned done_cycle);
@@ -378,7 +382,7 @@ module tb_top
       if (s_axil_awvalid && s_axil_awready) aw_done = 1'b1;
       if (s_axil_wvalid && s_axil_wready) w_done = 1'b1;
       count++;
-      if (count > AXIL_TIMEOUT) begin
+      if (count > write_accept_limit) begin
         fail($sformatf("register write to %03x not accepted", addr));
         aborted  = 1'b1;
         stop_run = 1'b1;
@@ -466,6 +470,39 @@ module tb_top
       end
     end
     drv_rready <= 1'b0;
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Sample after a timed write
+  // ---------------------------------------------------------------------------
+  localparam int PROBE_DELAY = 4;
+
+  // Waits for the next write's AW and W handshakes, seen as the register
+  // driver sees them, then logs the sample presented at the given fe_clk edge.
+  // An fe_clk edge at the very time of the accepting clk edge is not after it.
+  task automatic sample_after_accept(input int unsigned edges);
+    bit aw_done;
+    bit w_done;
+    int unsigned seen;
+    longint unsigned accept_cycle;
+    time accept_time;
+    aw_done = 1'b0;
+    w_done  = 1'b0;
+    while (!(aw_done && w_done)) begin
+      @(posedge clk);
+      if (!rst_n) return;
+      if (s_axil_awvalid && s_axil_awready) aw_done = 1'b1;
+      if (s_axil_wvalid && s_axil_wready) w_done = 1'b1;
+    end
+    accept_cycle = cycle;
+    accept_time = $time;
+    seen = 0;
+    while (seen < edges) begin
+      @(posedge fe_clk);
+      if ($time > accept_time) seen++;
+    end
+    $fwrite(log_fd, "FEEDGE %0d %0d %0d %0d %0d %0d\n", accept_cycle, cycle, edges, fe_valid,
+            front_end.presented_file, front_end.presented_index);
   endtask
 
   // ---------------------------------------------------------------------------
@@ -643,6 +680,94 @@ module tb_top
                  ));
           $fwrite(log_fd, "WRRD %0d %03x %0d %0d %08x\n", cycle, a[11:0], write_cycle, read_cycle,
                   data);
+        end
+
+        // Poll with no gap between reads, so a change is timed to the length of
+        // one read. A time-out fails and lets the run go on.
+        "POLLNOW": begin
+          logic [31:0] data;
+          logic [1:0] resp;
+          bit aborted;
+          bit matched;
+          int unsigned reads;
+          longint unsigned accept_cycle;
+          longint unsigned previous_cycle;
+          longint unsigned deadline;
+          a = argument(op);
+          b = argument(op);
+          c = argument(op);
+          d = argument(op);
+          deadline = cycle + d;
+          previous_cycle = cycle;
+          matched = 1'b0;
+          reads = 0;
+          forever begin
+            axil_read(a[11:0], 1'b0, data, resp, aborted, accept_cycle);
+            reads++;
+            if (!aborted && resp == OKAY && (data & c[31:0]) == (b[31:0] & c[31:0])) begin
+              matched = 1'b1;
+              break;
+            end
+            if (stop_run || aborted) break;
+            if (cycle > deadline) begin
+              fail($sformatf(
+                   "POLLNOW %03x for %08x under %08x timed out at %08x", a[11:0], b[31:0],
+                   c[31:0], data));
+              break;
+            end
+            previous_cycle = accept_cycle;
+          end
+          $fwrite(log_fd, "POLLNOW %0d %0d %0d %03x %08x %0d %0d\n", previous_cycle, accept_cycle,
+                  cycle, a[11:0], data, matched, reads);
+        end
+
+        // Write that the register port may hold, with its own acceptance limit.
+        // The log gives the clock that accepted it (the later of the AW and W
+        // handshakes) and the sample on the front-end pins at the given rising
+        // edge of fe_clk after that clock. A probe read of another register
+        // starts a few clocks after the write, unless its address is above 12 bits.
+        "WRTIMED": begin
+          logic [1:0] write_resp;
+          logic [1:0] read_resp;
+          logic [31:0] data;
+          bit write_aborted;
+          bit read_aborted;
+          longint unsigned issue_cycle;
+          longint unsigned write_cycle;
+          longint unsigned read_cycle;
+          longint unsigned read_done;
+          a = argument(op);
+          b = argument(op);
+          c = argument(op);
+          d = argument(op);
+          e = argument(op);
+          issue_cycle = cycle;
+          read_cycle = 0;
+          read_done = 0;
+          data = '0;
+          read_resp = OKAY;
+          read_aborted = 1'b0;
+          write_accept_limit = 32'(c);
+          fork
+            sample_after_accept(32'(d));
+          join_none
+          fork
+            axil_write(a[11:0], b[31:0], 1'b1, write_resp, write_aborted, write_cycle);
+            if (e <= 64'hFFF) begin
+              repeat (PROBE_DELAY) @(posedge clk);
+              axil_read(e[11:0], 1'b0, data, read_resp, read_aborted, read_cycle);
+              read_done = cycle;
+            end
+          join
+          write_accept_limit = AXIL_TIMEOUT;
+          if (write_aborted) fail($sformatf("timed write %03x <- %08x cut short", a[11:0], b[31:0]));
+          else if (write_resp != OKAY)
+            fail($sformatf("timed write %03x <- %08x response %0d", a[11:0], b[31:0], write_resp));
+          if (read_aborted || read_resp != OKAY)
+            fail($sformatf("probe read of %03x beside a timed write cut short or not OKAY",
+                           e[11:0]));
+          $fwrite(log_fd, "WRTIMED %0d %0d %03x %08x %0d %0d %0d %08x\n", issue_cycle,
+                  write_cycle, a[11:0], b[31:0], read_cycle, read_done, e <= 64'hFFF, data);
         end
 
         // Time and interrupt

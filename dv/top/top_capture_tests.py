@@ -14,6 +14,55 @@ FE_OVERFLOW_HALF_PS = 25
 # fe_clk cycles (one word every 96 clk cycles), so only the burst overflows
 OVERFLOW_SLOW_GAP = 990
 
+# Front-end clock of the one-shot block end test, 4.5 clk periods
+FE_BLOCK_END_HALF_PS = 3750
+
+# A block is complete, and EPOCH_VALID and NEWEST_EPOCH show it, within two
+# fe_clk periods and 12 clk periods of the fe_clk edge that takes its last sample
+COMPLETE_FE_PERIODS = 2
+COMPLETE_CLK_PERIODS = 12
+
+# Clocks of fe_valid low after a block's last sample, before the next play
+BLOCK_END_GAP = 600
+
+# Clocks from a block's last sample to the stop write, and allowed for a
+# one-shot to stop after its last block
+STOP_DELAY = 2000
+ONE_SHOT_STOP = 20000
+
+# Samples per snapshot word. The words of a stream start at its restart epoch.
+WORD_SAMPLES = {False: 32, True: 8}
+
+# K of the one-shots of the block end test after its first one-shot of one
+# block. From epoch 0 they start at epochs 0, 3, 5 and 10, one in each quarter
+# of the aligned group, and their last blocks end 24, 8, 16 and 0 samples into
+# a snapshot word.
+END_ONE_SHOTS = (3, 1, 2, 4)
+
+# Continuous streams of the block end test: K, plays of one block back to back
+# (or with fe_valid low between them), and the idle share per mille inside the
+# plays. They start at epochs 0, 6, 12 and 13, and a last stream of one block
+# from epoch 19 is stopped 2,000 clocks after its last sample.
+END_STREAMS = ((6, False, 0), (4, False, 200), (1, False, 0), (3, True, 0))
+
+# Sample 0 of a stream is the sample at this rising edge of fe_clk after the
+# clock that accepts the START write
+START_EDGE = 3
+
+# rst_n low this many clocks, this many samples into a block
+RESET_CLOCKS = 4
+RESET_LEAD = 300
+
+# fe_clk periods that the testbench lets a START write wait for acceptance,
+# past the end of any front-end reset
+START_HOLD_LIMIT = 64
+
+# Front-end half period of eight clk periods, so no fe_clk edge meets a clk edge
+FE_EIGHT_CLK_HALF_PS = 6664
+
+# fe_clk cycles of the front-end reset that a START is written into
+START_FE_RESET_EDGES = 24
+
 
 # -----------------------------------------------------------------------------
 # Overrun pause and restart
@@ -278,6 +327,452 @@ def test_fe_overflow(base, ctx):
 
 
 # -----------------------------------------------------------------------------
+# Block completion at its last sample
+# -----------------------------------------------------------------------------
+def end_satellites(scenario, build):
+    # One satellite at a known code phase and no data bit, whose peak moves
+    # with any sample taken out of place
+    scale = build.points / 5000
+    return [scenario.Satellite(7, 1733.3 * scale, 2400.0, 50.0, 0.6, data=False)]
+
+
+def aligned(epoch, build):
+    return -(-epoch // build.align) * build.align
+
+
+def play_clocks(base, case, count, gap=0):
+    # Clocks that a play of count samples takes, with a tenth to spare
+    period = 2.0 * case.fe_half_ps / base.CLK_PERIOD_PS
+    return int(count * period * 1000.0 / (1000 - gap) * 1.1)
+
+
+class Completions:
+    """Blocks timed from the fe_clk edge of their last sample to the read that shows them."""
+
+    def __init__(self, base, case):
+        self.base = base
+        self.case = case
+        self.blocks = []
+        self.stops = []
+
+    # Issued once the block's play is queued, so the poll runs while it plays.
+    # Play is the index of that play, and the timeout counts from the end of the
+    # poll before. Written counts the blocks from the restart epoch up to this
+    # one.
+    def expect(self, epoch, written, first, play, timeout, label):
+        base = self.base
+        host = self.case.host
+        build = self.case.build
+        if first:
+            poll = host.poll_now(base.STATUS, base.EPOCH_VALID, base.EPOCH_VALID, timeout)
+        else:
+            poll = host.poll_now(base.NEWEST_EPOCH, epoch, base.MASK32, timeout)
+        position = written * build.points % WORD_SAMPLES[build.wideband]
+        self.blocks.append((label, epoch, position, play, poll))
+
+    # One-shot capture stopped after the last block
+    def expect_stop(self, timeout, label):
+        base = self.base
+        poll = self.case.host.poll_now(base.STATUS, base.EPOCH_VALID,
+                                       base.CAPTURE_RUNNING | base.EPOCH_VALID, timeout)
+        self.stops.append((label, self.case.host.last_play(), poll))
+
+    def delay(self, outcome, label, play, poll):
+        log = self.case.log
+        if play >= len(log.fe_last) or poll >= len(log.polls_now):
+            outcome.fail("%s: no log line of the last sample or of the poll" % label)
+            return None
+        last = log.fe_last[play]
+        seen = log.polls_now[poll]
+        if not seen.matched:
+            outcome.fail("%s: not seen %d clocks after the fe_clk edge of the last sample" % (
+                label, seen.answered - last.cycle))
+            return None
+        if seen.answered <= last.cycle:
+            outcome.fail("%s: shown by a read answered at cycle %d, before the fe_clk edge of "
+                         "the last sample at %d" % (label, seen.answered, last.cycle))
+            return None
+
+        # The read before the last was accepted before the change
+        earliest = max(seen.previous - last.cycle, 0) if seen.reads > 1 else 0
+        return earliest, seen.answered - last.cycle
+
+    def check(self, outcome):
+        build = self.case.build
+        period = 2.0 * self.case.fe_half_ps / self.base.CLK_PERIOD_PS
+        bound = COMPLETE_FE_PERIODS * period + COMPLETE_CLK_PERIODS
+        worst = None
+        for label, epoch, position, play, poll in self.blocks:
+            found = self.delay(outcome, "%s, epoch %d ending %d samples into a word" % (
+                label, epoch, position), play, poll)
+            if found is None:
+                continue
+            earliest, latest = found
+            outcome.note("%s: epoch %d, ending %d samples into a word, seen %d to %d clk after "
+                         "its last sample" % (label, epoch, position, earliest, latest))
+            worst = latest if worst is None else max(worst, latest)
+            if latest > bound:
+                outcome.fail("%s: epoch %d seen up to %d clk after its last sample, above "
+                             "%.1f (%d fe_clk and %d clk periods)" % (
+                                 label, epoch, latest, bound, COMPLETE_FE_PERIODS,
+                                 COMPLETE_CLK_PERIODS))
+        if worst is not None:
+            outcome.figure("block_complete_delay_worst %s %s %d clk after the last sample's "
+                           "edge, fe_clk period %.2f clk (limit %.1f)" % (
+                               build.name, self.case.name, worst, period, bound))
+        for label, play, poll in self.stops:
+            found = self.delay(outcome, "%s, stop" % label, play, poll)
+            if found is not None:
+                outcome.note("%s: capture stopped %d to %d clk after the last sample" % (
+                    label, found[0], found[1]))
+
+
+def test_capture_end_one_shot(base, ctx):
+    scenario = base.scenario
+    outcome = base.Outcome("capture_end_one_shot")
+    case = base.new_case(ctx, "capture_end_one_shot", fe_half_ps=FE_BLOCK_END_HALF_PS)
+    host = case.host
+    build = case.build
+    n = build.points
+    sats = end_satellites(scenario, build)
+    done = base.IRQ_CAPTURE_DONE
+    host.setup(irq_enable=done)
+    code = host.code(sats[0].prn)
+    completions = Completions(base, case)
+
+    def one_shot(counter, blocks, seed):
+        # fe_valid stays low from the START write to the first play
+        restart = aligned(counter, build)
+        skipped = restart - counter
+        last = restart + blocks - 1
+        label = "one-shot of %d from epoch %d" % (blocks, counter)
+        values = scenario.stream(build, sats, skipped + blocks + 1, seed=seed)
+        file = host.add_samples(values)
+        host.start_capture(base.CAP_ONE_SHOT, blocks)
+        pending = host.play(file, 0, skipped * n) if skipped else 0
+        plays = []
+        for block in range(blocks):
+            pending += host.play(file, (skipped + block) * n, n)
+            plays.append(host.last_play())
+        ahead = play_clocks(base, case, skipped * n)
+        for block in range(blocks):
+            ahead += play_clocks(base, case, n)
+            completions.expect(restart + block, block + 1, block == 0, plays[block],
+                               ahead + STOP_DELAY, label)
+            ahead = 0
+        completions.expect_stop(ONE_SHOT_STOP, label)
+        host.fe_wait(pending)
+        host.read(base.IRQ_STATUS, done, done)
+        host.read(base.STATUS, base.EPOCH_VALID, base.CAPTURE_RUNNING | base.EPOCH_VALID)
+        host.read(base.NEWEST_EPOCH, last)
+        host.read(base.OLDEST_EPOCH, restart)
+        host.write(base.IRQ_STATUS, done)
+        host.map_epochs(restart, values[skipped * n:(skipped + blocks) * n])
+        return values, file, skipped + blocks
+
+    # One block with fe_valid low after it. The stop write ends a job that
+    # still waits for the block, so a block that never completes gives
+    # DATA_UNAVAILABLE instead of a hang.
+    one_shot(0, 1, 300)
+    host.submit(host.descriptor(0, 1, code), label="epoch 0, one-shot ending inside a word")
+    host.wait(STOP_DELAY)
+    host.write(base.CAP_CTRL, base.CAP_STOP)
+    host.wait_records(base.job_budget(build))
+
+    # rst_n brings the epoch counter back to 0 whatever the capture above did
+    host.reset_with_requests(RESET_CLOCKS, base.IRQ_ENABLE, done)
+    host.setup(irq_enable=done)
+
+    # Every later one-shot is followed by a third of a block, which a stopped
+    # capture ignores. A design that needs them to complete its last block
+    # then still counts the epochs of the specification.
+    counter = 0
+    for number, blocks in enumerate(END_ONE_SHOTS):
+        values, file, played = one_shot(counter, blocks, 301 + number)
+        host.fe_wait(host.play(file, played * n, n // 3))
+        counter = aligned(counter, build) + blocks
+
+    host.read(base.IRQ_STATUS, 0, base.IRQ_CAPTURE_GAP | base.IRQ_CAPTURE_OVERFLOW
+              | base.IRQ_OVERRUN)
+    case.run(outcome)
+    if case.log is None:
+        return outcome
+    case.check_records(outcome)
+    completions.check(outcome)
+    return outcome
+
+
+def test_capture_end_continuous(base, ctx, wideband=False):
+    scenario = base.scenario
+    name = "wb_capture_end" if wideband else "capture_end_continuous"
+    outcome = base.Outcome(name)
+    case = base.new_case(ctx, name, wideband)
+    host = case.host
+    build = case.build
+    n = build.points
+    sats = end_satellites(scenario, build)
+    window = base.CAPTURE_RUNNING | base.EPOCH_VALID
+    host.setup(irq_enable=base.IRQ_CAPTURE_DONE)
+    code = host.code(sats[0].prn)
+    completions = Completions(base, case)
+
+    # Wideband blocks end on a word, so one one-shot of a block comes first
+    counter = 0
+    if wideband:
+        values = scenario.stream(build, sats, 1, seed=320)
+        file = host.add_samples(values)
+        host.start_capture(base.CAP_ONE_SHOT, 1)
+        pending = host.play(file)
+        completions.expect(0, 1, True, host.last_play(), play_clocks(base, case, n) + STOP_DELAY,
+                           "one-shot of 1")
+        completions.expect_stop(ONE_SHOT_STOP, "one-shot of 1")
+        host.fe_wait(pending)
+        host.read(base.IRQ_STATUS, base.IRQ_CAPTURE_DONE, base.IRQ_CAPTURE_DONE)
+        host.read(base.NEWEST_EPOCH, 0)
+        host.read(base.OLDEST_EPOCH, 0)
+        host.write(base.IRQ_STATUS, base.IRQ_CAPTURE_DONE)
+        counter = 1
+
+    # Streams from epochs 0, 6, 12 and 13. Each ends with a third of a block
+    # after fe_valid has been low, and a stop that drops it, so a design that
+    # needs later samples to complete a block still counts the epochs of the
+    # specification.
+    for number, (blocks, joined, gap) in enumerate(() if wideband else END_STREAMS):
+        restart = aligned(counter, build)
+        skipped = restart - counter
+        label = "continuous from epoch %d" % counter
+        values = scenario.stream(build, sats, skipped + blocks + 1, seed=330 + number)
+        file = host.add_samples(values)
+        host.start_capture(base.CAP_CONTINUOUS)
+        pending = host.play(file, 0, skipped * n) if skipped else 0
+        ahead = play_clocks(base, case, skipped * n)
+        groups = [list(range(blocks))] if joined else [[block] for block in range(blocks)]
+        for group in groups:
+            plays = []
+            for block in group:
+                pending += host.play(file, (skipped + block) * n, n, gap=gap)
+                plays.append(host.last_play())
+            for block, play in zip(group, plays):
+                ahead += play_clocks(base, case, n, gap)
+                completions.expect(restart + block, block + 1, block == 0, play,
+                                   ahead + BLOCK_END_GAP, label)
+                ahead = 0
+            host.fe_wait(pending)
+            pending = 0
+            host.wait(BLOCK_END_GAP)
+        host.fe_wait(host.play(file, (skipped + blocks) * n, n // 3, gap=gap))
+        host.read(base.STATUS, window, window)
+        host.read(base.NEWEST_EPOCH, restart + blocks - 1)
+        host.read(base.OLDEST_EPOCH, restart)
+        host.write(base.CAP_CTRL, base.CAP_STOP)
+        host.read(base.STATUS, base.EPOCH_VALID, window)
+        host.map_epochs(restart, values[skipped * n:(skipped + blocks) * n])
+
+        # Jobs on the blocks that share their first word with the block before
+        if number == 1:
+            shared = [restart + k for k in range(1, blocks)
+                      if k * n % WORD_SAMPLES[build.wideband]]
+            host.submit([host.descriptor(e, 1, code) for e in shared],
+                        label=["epoch %d, first word shared, fe_valid low at the block ends"
+                               % e for e in shared])
+            host.wait_records(base.job_budget(build, len(shared)))
+        counter = restart + blocks
+
+    # One block, fe_valid low, and the stop 2,000 clocks after its last sample
+    restart = aligned(counter, build)
+    skipped = restart - counter
+    label = "continuous from epoch %d, stopped after one block" % counter
+    values = scenario.stream(build, sats, skipped + 1, seed=321)
+    file = host.add_samples(values)
+    host.start_capture(base.CAP_CONTINUOUS)
+    pending = host.play(file)
+    completions.expect(restart, 1, True, host.last_play(),
+                       play_clocks(base, case, (skipped + 1) * n) + STOP_DELAY, label)
+    host.fe_wait(pending)
+    host.wait(STOP_DELAY)
+    host.write(base.CAP_CTRL, base.CAP_STOP)
+    host.read(base.STATUS, base.EPOCH_VALID, window)
+    host.read(base.NEWEST_EPOCH, restart)
+    host.read(base.OLDEST_EPOCH, restart)
+    host.epochs[restart] = values[skipped * n:]
+    host.submit(host.descriptor(restart, 1, code), label="epoch %d, kept by a stop" % restart)
+    host.wait_records(base.job_budget(build))
+    host.read(base.IRQ_STATUS, 0, base.IRQ_CAPTURE_GAP | base.IRQ_CAPTURE_OVERFLOW
+              | base.IRQ_OVERRUN)
+    case.run(outcome)
+    if case.log is None:
+        return outcome
+    case.check_records(outcome)
+    completions.check(outcome)
+    return outcome
+
+
+# -----------------------------------------------------------------------------
+# Capture START soon after a reset
+# -----------------------------------------------------------------------------
+def start_satellite(scenario, build):
+    scale = build.points / 5000
+    return scenario.Satellite(21, 2345.3 * scale, -1750.0, 50.0, 1.3, data=False)
+
+
+def place_stream(case, outcome, timed, file, values, epoch, jobs):
+    # Sample 0 of the stream from the sample on the pins at the START edge
+    log = case.log
+    n = case.build.points
+    if timed >= len(log.fe_edges):
+        outcome.fail("no log line of the sample at fe_clk edge %d after the START" % START_EDGE)
+        return []
+    edge = log.fe_edges[timed]
+    if not edge.valid or edge.file != file:
+        outcome.fail("fe_clk edge %d after the START at cycle %d takes no sample of the "
+                     "stream (fe_valid %d, file %d)" % (START_EDGE, edge.accept, edge.valid,
+                                                        edge.file))
+        return []
+    if edge.index + n > len(values):
+        outcome.fail("sample 0 at %d leaves less than a block in the file" % edge.index)
+        return []
+    block = values[edge.index:edge.index + n]
+    case.host.epochs[epoch] = block
+    for job in jobs:
+        job.blocks = [block]
+    outcome.note("%s: START accepted at cycle %d, sample 0 is sample %d of the stream" % (
+        case.name, edge.accept, edge.index))
+    return jobs
+
+
+def check_probe(outcome, write):
+    # A read beside a held START is answered while the write waits
+    held = write.accepted - write.issued
+    if not write.probed:
+        outcome.fail("no probe read beside the START")
+    elif write.probe_accepted >= write.accepted:
+        outcome.note("START accepted %d clk after it was presented, before the probe read "
+                     "was accepted, so the probe does not show whether reads wait" % held)
+    elif write.probe_answered > write.accepted:
+        outcome.fail("probe read accepted at cycle %d and answered at %d, after the START "
+                     "accepted at %d" % (write.probe_accepted, write.probe_answered,
+                                          write.accepted))
+    else:
+        outcome.note("probe read answered at cycle %d while the START waited until %d" % (
+            write.probe_answered, write.accepted))
+
+
+def start_one_shot(base, case, file, values, limit):
+    # One-shot START of one block while samples flow, then a job on the block
+    host = case.host
+    build = case.build
+    window = base.CAPTURE_RUNNING | base.EPOCH_VALID
+    timed = host.write_timed(base.CAP_CTRL, base.CAP_START | base.CAP_ONE_SHOT, limit,
+                             START_EDGE, probe=base.STATUS)
+    host.poll(base.IRQ_STATUS, base.IRQ_CAPTURE_DONE, base.IRQ_CAPTURE_DONE,
+              base.capture_budget(build.points, case.fe_half_ps) + ONE_SHOT_STOP)
+    host.read(base.STATUS, base.EPOCH_VALID, window)
+    host.read(base.NEWEST_EPOCH, 0)
+    host.read(base.OLDEST_EPOCH, 0)
+    host.setup()
+    sat = start_satellite(base.scenario, build)
+    code = host.code(sat.prn)
+
+    # The block is known once the log gives sample 0
+    host.epochs[0] = values[:build.points]
+    jobs = host.submit(host.descriptor(0, 1, code), label="epoch 0, %s" % sat.describe())
+    host.wait_records(base.job_budget(build))
+    case.resolve = lambda case, outcome: place_stream(case, outcome, timed, file, values, 0,
+                                                      jobs)
+    return timed, jobs[0]
+
+
+def test_capture_start_reset(base, ctx, name, wideband, fe_half_ps):
+    scenario = base.scenario
+    outcome = base.Outcome(name)
+    case = base.new_case(ctx, name, wideband, fe_half_ps=fe_half_ps)
+    host = case.host
+    build = case.build
+    period = 2.0 * fe_half_ps / base.CLK_PERIOD_PS
+    values = scenario.stream(build, [start_satellite(scenario, build)], 2, seed=341)
+    file = host.add_samples(values)
+
+    # Continuous capture with a sample at every fe_clk edge
+    host.start_capture(base.CAP_CONTINUOUS)
+    host.play(file)
+    host.wait(int(RESET_LEAD * period))
+
+    # rst_n in mid-block, with a read and a write in its first clock
+    host.reset_with_requests(RESET_CLOCKS, base.IRQ_ENABLE, base.IRQ_CAPTURE_DONE)
+    host.write(base.CAP_BLOCKS, 1)
+    timed, job = start_one_shot(base, case, file, values, int(START_HOLD_LIMIT * period))
+    case.run(outcome)
+    if case.log is None:
+        return outcome
+    case.check_records(outcome)
+
+    log = case.log
+    rises = [c for c, level in log.resets if level == 1]
+    if not rises or timed >= len(log.timed_writes):
+        outcome.fail("no log of the reset or of the START")
+        return outcome
+    write = log.timed_writes[timed]
+    outcome.figure("start_accept %s %s presented %d clk after rst_n rose, accepted %d clk "
+                   "(%.1f fe_clk periods) after it" % (
+                       build.name, name, write.issued - rises[-1],
+                       write.accepted - rises[-1], (write.accepted - rises[-1]) / period))
+    check_probe(outcome, write)
+    if job.record is not None and job.result is not None:
+        outcome.note("record PEAK_INDEX %d, model %d for sample 0 of the specification" % (
+            job.record.peak_index, job.result.peak_index))
+    return outcome
+
+
+def test_capture_start_fe_reset(base, ctx):
+    scenario = base.scenario
+    name = "capture_start_fe_reset"
+    outcome = base.Outcome(name)
+    case = base.new_case(ctx, name, fe_half_ps=FE_EIGHT_CLK_HALF_PS)
+    host = case.host
+    build = case.build
+    period = 2.0 * FE_EIGHT_CLK_HALF_PS / base.CLK_PERIOD_PS
+    values = scenario.stream(build, [start_satellite(scenario, build)], 2, seed=351)
+    file = host.add_samples(values)
+    host.write(base.CAP_BLOCKS, 1)
+
+    # fe_rst_n with junk offered, then samples at every edge. The START goes
+    # in while fe_rst_n is low.
+    host.cmd("FERST", START_FE_RESET_EDGES, 1)
+    host.play(file)
+    host.wait(int(4 * period))
+    timed, job = start_one_shot(base, case, file, values,
+                                int((START_FE_RESET_EDGES + START_HOLD_LIMIT) * period))
+    host.read(base.IRQ_STATUS, 0, base.IRQ_CAPTURE_GAP | base.IRQ_CAPTURE_OVERFLOW)
+    case.run(outcome)
+    if case.log is None:
+        return outcome
+    case.check_records(outcome)
+
+    log = case.log
+    falls = [c for c, level in log.fe_resets if level == 0]
+    rises = [c for c, level in log.fe_resets if level == 1]
+    if len(falls) != 1 or len(rises) != 1 or timed >= len(log.timed_writes):
+        outcome.fail("no log of the front-end reset or of the START")
+        return outcome
+    write = log.timed_writes[timed]
+    if not falls[0] < write.issued < rises[0]:
+        outcome.fail("START presented at cycle %d, outside fe_rst_n low from %d to %d" % (
+            write.issued, falls[0], rises[0]))
+    if write.accepted <= rises[0]:
+        outcome.fail("START accepted at cycle %d while fe_rst_n was low (it rose at %d)" % (
+            write.accepted, rises[0]))
+    outcome.figure("start_accept %s %s presented %d clk before fe_rst_n rose, accepted %d clk "
+                   "(%.1f fe_clk periods) after it" % (
+                       build.name, name, rises[0] - write.issued, write.accepted - rises[0],
+                       (write.accepted - rises[0]) / period))
+    check_probe(outcome, write)
+    if job.record is not None and job.result is not None:
+        outcome.note("record PEAK_INDEX %d, model %d for sample 0 of the specification" % (
+            job.record.peak_index, job.result.peak_index))
+    return outcome
+
+
+# -----------------------------------------------------------------------------
 # Test table
 # -----------------------------------------------------------------------------
 def tests(base):
@@ -291,4 +786,24 @@ def tests(base):
          "sample FIFO overflow, window cleared, later job"),
         ("past_epoch", lambda ctx: test_past_epoch(base, ctx), False,
          "job on a past epoch while the window is empty, one-shot of 200 blocks"),
+        ("capture_end_one_shot", lambda ctx: test_capture_end_one_shot(base, ctx), False,
+         "one-shots ending at every word position, timed completion, job on epoch 0"),
+        ("capture_end_continuous", lambda ctx: test_capture_end_continuous(base, ctx), False,
+         "stop after a block, streams from unaligned epochs, jobs on shared words"),
+        ("wb_capture_end", lambda ctx: test_capture_end_continuous(base, ctx, True), False,
+         "wideband one-shot and stop after exact blocks, timed completion"),
+        ("capture_start_reset",
+         lambda ctx: test_capture_start_reset(base, ctx, "capture_start_reset", False,
+                                              base.FE_REAL_HALF_PS[False]), False,
+         "START soon after rst_n at 5 MHz, sample 0 from the accepting clock"),
+        ("capture_start_reset_fast",
+         lambda ctx: test_capture_start_reset(base, ctx, "capture_start_reset_fast", False,
+                                              FE_EIGHT_CLK_HALF_PS), False,
+         "START soon after rst_n, fe_clk at 8 clk periods"),
+        ("wb_capture_start_reset",
+         lambda ctx: test_capture_start_reset(base, ctx, "wb_capture_start_reset", True,
+                                              FE_EIGHT_CLK_HALF_PS), False,
+         "wideband START soon after rst_n, fe_clk at 8 clk periods"),
+        ("capture_start_fe_reset", lambda ctx: test_capture_start_fe_reset(base, ctx), False,
+         "START written while fe_rst_n is low, held until the FIFO is out of reset"),
     ]

@@ -436,10 +436,7 @@ def test_axi_errors(base, ctx, wideband=False):
 # -----------------------------------------------------------------------------
 def register_request_at_reset(base, host, enables):
     # A read of ID and a write of IRQ_ENABLE valid as rst_n rises
-    host.cmd("RSTREQ", 20, base.ID, base.ID_VALUE, base.MASK32, base.IRQ_ENABLE, enables)
-    host.spend(2000)
-    host.segment += 1
-    host.reset_state()
+    host.reset_with_requests(20, base.IRQ_ENABLE, enables)
     host.read(base.IRQ_ENABLE, enables, 0xFF)
     host.read(base.STATUS, 0, 0xF)
     host.read(base.DESC_CONS, 0, base.MASK16)
