@@ -70,7 +70,8 @@ manager always drives ID 0, ``size`` 3 (8 bytes), ``burst`` INCR, ``lock``
 ========================
 
 One sample is taken on each rising edge of ``fe_clk`` with ``fe_valid``
-high. In the narrowband build ``fe_data[1]`` is the sign (1 = negative) and
+high. ``fe_clk`` may have any period of at least four ``clk`` periods. In the
+narrowband build ``fe_data[1]`` is the sign (1 = negative) and
 ``fe_data[0]`` the magnitude (1 = 3), so the sample values are -3, -1, +1
 and +3. In the wideband build ``fe_data[3:0]`` is I and ``fe_data[7:4]`` is
 Q, each two's complement from -8 to +7. Unused bits are ignored.
@@ -390,10 +391,9 @@ after the reset ends and CAPTURE_GAP is set. The restart epoch is the epoch of
 the dropped partial block when that epoch is aligned, and the next aligned
 epoch otherwise. The first sample taken after the reset is the one at the
 eighth rising edge of fe_clk, counting the first edge that samples fe_rst_n
-high as edge 1, and the samples at the seven edges before it are dropped. This
-holds when the fe_clk period is at least four clk periods. The clk
-domain, the registers and a running job are otherwise unaffected, except as
-section 8 describes.
+high as edge 1, and the samples at the seven edges before it are dropped.
+The clk domain, the registers and a running job are otherwise unaffected,
+except as section 8 describes.
 
 11. Requests that meet
 ======================
