@@ -83,9 +83,10 @@ capture starts or restarts. Every N consecutive samples form one block.
 ============
 
 Registers are 32 bits wide at the byte offsets of Table 3. Every access is a
-full 32-bit word (``wstrb`` is ignored). A read of an unmapped offset returns
-zero with SLVERR, a write to an unmapped offset is ignored with SLVERR, and
-a write to a read-only register is ignored with OKAY.
+full 32-bit word (``wstrb`` is ignored), and address bits [1:0] are ignored.
+A read of an unmapped offset returns zero with SLVERR, a write to an unmapped
+offset is ignored with SLVERR, and a write to a read-only register is ignored
+with OKAY. Every register other than ID and BUILD reads 0 after rst_n.
 
 .. table:: Table 3. Register map
 
