@@ -141,7 +141,8 @@ DESC_BASE, DESC_SIZE, RES_BASE and RES_SIZE can be written only while
 CTRL.ENABLE is 0 and STATUS.BUSY is 0. Writes at other times are ignored
 with OKAY. BUSY is high while a descriptor is being fetched or a fetched
 descriptor's record has not yet been written. Ring indexes run from 0 to
-size - 1 and wrap to 0.
+size - 1 and wrap to 0. Writing a ring's base or size keeps its indexes, so a
+new size must be larger than both.
 
 5. Descriptors and chip sequences
 =================================
