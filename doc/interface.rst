@@ -111,7 +111,7 @@ with OKAY. Every register other than ID and BUILD reads 0 after rst_n.
    0x044   CAP_BLOCKS    RW    [7:0] K, blocks of a one-shot capture, 1 to D - 1
    0x048   NEWEST_EPOCH  RO    Epoch of the newest complete block
    0x04C   OLDEST_EPOCH  RO    Epoch of the oldest resident block
-   0x050   ABORT         WO    Any write requests an abort
+   0x050   ABORT         WO    Any write requests an abort, reads 0
    0x054   ABORT_SEQ     RO    Sequence number captured by the last accepted abort
    0x058   JOB_SEQ       RO    Sequence number of the job being searched
    ======  ============  ====  ===========================================================
