@@ -149,9 +149,10 @@ new size must be larger than both.
 
 A descriptor is 32 bytes, four little-endian 64-bit words, at
 DESC_BASE + 32 x index. The engine fetches descriptors while DESC_CONS
-differs from DESC_PROD and CTRL.ENABLE is 1. DESC_CONS advances as soon as a
-descriptor has been read, so the host can reuse the entry from then on. Table
-5 gives the layout.
+differs from DESC_PROD and CTRL.ENABLE is 1. Clearing ENABLE starts no further
+fetch, and descriptors already fetched or being fetched still run. DESC_CONS
+advances as soon as a descriptor has been read, so the host can reuse the
+entry from then on. Table 5 gives the layout.
 
 .. table:: Table 5. Descriptor layout
 
