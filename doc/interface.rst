@@ -266,6 +266,7 @@ descriptor, whatever its outcome.
 Table 7 lists the status codes. Only an OK record carries search results.
 Every other record has zero in PEAK, PEAK_INDEX, PEAK_CELL, EXP, SECOND,
 SECOND_INDEX and FLOOR, and FLAGS zero except SATURATED where Table 7 says.
+A DESC_ERROR record also has TAG and START_EPOCH zero.
 
 .. table:: Table 7. Status codes
 
