@@ -287,9 +287,10 @@ whose own transform clipped. A saturated value is never reported without it.
 
 Every job yields exactly one record, in submission order, whatever its
 outcome. When a record write gets SLVERR or DECERR, RES_PROD does not advance,
-STATUS.HALTED and IRQ_STATUS.ERROR are set and the engine stops. Writing
-CTRL.RESUME writes the same record again to the same entry and the engine
-continues, so no record is lost or duplicated.
+and STATUS.HALTED and IRQ_STATUS.ERROR are set. While HALTED no record is
+written, and descriptors are still fetched and jobs searched until their
+records wait. Writing CTRL.RESUME writes the same record again to the same
+entry and record writing continues, so no record is lost or duplicated.
 
 8. Capture and the snapshot
 ===========================
