@@ -303,8 +303,9 @@ the same write. Continuous capture runs until stopped. One-shot capture takes
 K blocks and then stops with CAPTURE_DONE, K being the value of CAP_BLOCKS at
 the START write. The blocks are counted from the last start or restart
 (section 8.4), so the window then holds the K blocks. Writing MODE 0 (stop)
-stops capture at once, and the partial block is dropped.
-STATUS.CAPTURE_RUNNING is high from the START write until capture stops.
+stops capture at once, and the partial block is dropped. A write of MODE 1
+or 2 without START changes only the MODE read back. STATUS.CAPTURE_RUNNING
+is high from the START write until capture stops.
 
 CAP_BLOCKS holds any value from 0 to 255 in both builds. A one-shot START with
 K = 0 clears the window like any START, leaves capture stopped and sets
