@@ -330,7 +330,8 @@ is the restart epoch.
 Epoch e is resident when it is complete, not older than the restart epoch,
 and one of the D - 1 newest complete blocks. OLDEST_EPOCH and NEWEST_EPOCH
 give this window, and STATUS.EPOCH_VALID says whether it holds any block.
-The block after the newest is never resident, because the writer is already
+NEWEST_EPOCH and OLDEST_EPOCH have no meaning while EPOCH_VALID is 0. The
+block after the newest is never resident, because the writer is already
 overwriting its slot.
 
 Residency is checked when a job starts. Epoch e is in the future when e is
