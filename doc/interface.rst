@@ -113,7 +113,7 @@ with OKAY. Every register other than ID and BUILD reads 0 after rst_n.
    0x04C   OLDEST_EPOCH  RO    Epoch of the oldest resident block
    0x050   ABORT         WO    Any write requests an abort, reads 0
    0x054   ABORT_SEQ     RO    Sequence number captured by the last accepted abort
-   0x058   JOB_SEQ       RO    Sequence number of the job being searched
+   0x058   JOB_SEQ       RO    Sequence number of the last job taken
    ======  ============  ====  ===========================================================
 
 Table 4 lists the bits of IRQ_STATUS and IRQ_ENABLE. A status bit is set by
@@ -377,7 +377,10 @@ A write to ABORT captures the sequence number of the job being searched, into
 ABORT_SEQ. That job stops at its next transform boundary and writes an ABORTED
 record. An abort written while no job is searching, or after the last
 correlation transform of the job has started, is dropped and sets
-ABORT_DROPPED. An abort never affects a queued job.
+ABORT_DROPPED. An abort never affects a queued job. The engine takes the next
+job once the record of the job before has gone to the record writer, so a
+job can be searched, and aborted, while an earlier record waits for ring
+space or RESUME.
 
 The write response of ABORT comes two clocks later than that of other
 registers, once ABORT_SEQ or the ABORT_DROPPED bit of IRQ_STATUS holds the
@@ -431,7 +434,8 @@ Table 8 gives the outcome where two requests meet on one resource.
 
 The manager uses one ID, bursts of at most 16 beats of 8 bytes that never
 cross a 4 KB boundary, and up to four outstanding reads. Descriptors are
-read in one four-beat burst each, and up to two are fetched ahead of the job
-being searched. Chips are fetched into a buffer of two codes, so the next
-job's chips are fetched while the current job runs, and a buffer is refilled
-only after its job's code transform has read it. Writes carry all strobes.
+read in one four-beat burst each. Up to two fetched descriptors wait behind
+the job that the engine holds. Chips are fetched into a buffer of two codes,
+so the next job's chips are fetched while the current job runs, and a buffer
+is refilled only after its job's code transform has read it. Writes carry all
+strobes.

@@ -235,8 +235,8 @@ full size.
 An abort is taken while the job is being searched, that is from the cycle
 after it is taken until its last correlation transform starts. A request
 in the start cycle of the last correlation transform is dropped, and so is
-one while no job is held, while a job of non-OK status is held, or while a
-record waits. Table 5 lists the cases.
+one while no job is held, while a job of non-OK status is held, or while its
+own record waits. Table 5 lists the cases.
 
 .. table:: Table 5. Abort timing
 
