@@ -398,14 +398,15 @@ manager reset with it, and no transaction is left half done. Capture stays
 stopped until the host starts it again.
 
 A fe_rst_n reset alone drops the partial block and resets both sides of the
-sample FIFO, so no stale word crosses. If capture was running, it restarts
-after the reset ends and CAPTURE_GAP is set. The restart epoch is the epoch of
-the dropped partial block when that epoch is aligned, and the next aligned
-epoch otherwise. The first sample taken after the reset is the one at the
-eighth rising edge of fe_clk, counting the first edge that samples fe_rst_n
-high as edge 1, and the samples at the seven edges before it are dropped.
-The clk domain, the registers and a running job are otherwise unaffected,
-except as section 8 describes.
+sample FIFO, so no stale word crosses. If capture was running, CAPTURE_GAP is
+set, and the window cleared, once the reset reaches the clk domain, which can
+be before fe_rst_n rises. Capture then restarts after the reset ends. The
+restart epoch is the epoch of the dropped partial block when that epoch is
+aligned, and the next aligned epoch otherwise. The first sample taken after
+the reset is the one at the eighth rising edge of fe_clk, counting the first
+edge that samples fe_rst_n high as edge 1, and the samples at the seven edges
+before it are dropped. The clk domain, the registers and a running job are
+otherwise unaffected, except as section 8 describes.
 
 11. Requests that meet
 ======================
