@@ -160,9 +160,11 @@ front-end rates of the specification the writer takes at most one clock in
 clock, a latency that ``aq_pkg`` gives as ``SNAP_READ_LATENCY``. The request
 is registered before the RAM, and the RAM wrapper ``aq_ram_sp`` is built with
 ``READ_LATENCY`` 3 (``SNAP_RAM_LATENCY``), so the read data pass two
-registers after the RAM and the port is driven from a register. The other RAMs of the design, behind
-``aq_ram_sp`` with its default ``READ_LATENCY`` of 1 or behind
-``aq_ram_1r1w``, return their data one clock after the read.
+registers after the RAM and the port is driven from a register. The other
+RAMs of the design, behind ``aq_ram_sp`` with its default ``READ_LATENCY``
+of 1 or behind ``aq_ram_1r1w``, return their data one clock after the read.
+The ``rd_data`` of ``aq_ram_1r1w`` holds the last word read while no read is
+made.
 
 On ASAP7 the snapshot maps to 20 rows of two 2,048 x 39 macros. In the layout
 of the capture partition (``make pnr``) the read path through a multiplexer
