@@ -24,8 +24,8 @@ module aq_capture
   localparam int SNAP_WORDS = snapshot_words_of(WIDEBAND);
   localparam int FIFO_ADDR_W = 4;
 
-  // data, start, overflow, generation
-  localparam int FIFO_W = AXI_DATA_W + 4;
+  // data, start, overflow, partial, generation
+  localparam int FIFO_W = AXI_DATA_W + 5;
 
   // ---------------------------------------------------------------------------
   // Front end (fe_clk)
@@ -38,6 +38,7 @@ module aq_capture
   logic [AXI_DATA_W-1:0] fe_word_data;
   logic                  fe_word_start;
   logic                  fe_word_overflow;
+  logic                  fe_word_partial;
   logic [           1:0] fe_word_generation;
 
   logic                  running;
@@ -69,6 +70,7 @@ module aq_capture
       .word_data      (fe_word_data),
       .word_start     (fe_word_start),
       .word_overflow  (fe_word_overflow),
+      .word_partial   (fe_word_partial),
       .word_generation(fe_word_generation)
   );
 
@@ -78,11 +80,17 @@ module aq_capture
   logic                  fifo_valid;
   logic                  fifo_ready;
   logic [    FIFO_W-1:0] fifo_data;
+  logic [    FIFO_W-1:0] fe_fifo_data;
   logic                  fifo_in_reset;
   logic [AXI_DATA_W-1:0] word_data;
   logic                  word_start;
   logic                  word_overflow;
+  logic                  word_partial;
   logic [           1:0] word_generation;
+
+  assign fe_fifo_data = {
+    fe_word_generation, fe_word_partial, fe_word_overflow, fe_word_start, fe_word_data
+  };
 
   aq_async_fifo #(
       .WIDTH (FIFO_W),
@@ -92,7 +100,7 @@ module aq_capture
       .wr_rst_n   (fe_rst_n),
       .wr_valid   (fe_word_valid),
       .wr_ready   (fe_word_ready),
-      .wr_data    ({fe_word_generation, fe_word_overflow, fe_word_start, fe_word_data}),
+      .wr_data    (fe_fifo_data),
       .wr_in_reset(fe_fifo_in_reset),
       .rd_clk     (clk),
       .rd_rst_n   (rst_n),
@@ -102,7 +110,7 @@ module aq_capture
       .rd_in_reset(fifo_in_reset)
   );
 
-  assign {word_generation, word_overflow, word_start, word_data} = fifo_data;
+  assign {word_generation, word_partial, word_overflow, word_start, word_data} = fifo_data;
 
   // ---------------------------------------------------------------------------
   // Writer and epochs
@@ -137,6 +145,7 @@ module aq_capture
       .fifo_data        (word_data),
       .fifo_start       (word_start),
       .fifo_overflow    (word_overflow),
+      .fifo_partial     (word_partial),
       .fifo_generation  (word_generation),
       .pin_valid        (epoch.pin_valid),
       .pin_epoch        (epoch.pin_epoch),

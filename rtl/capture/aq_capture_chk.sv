@@ -44,7 +44,12 @@ module aq_capture_chk
     // writer decisions
     input logic one_shot,
     input logic writing,
-    input logic pause
+    input logic pause,
+    input logic rewrite,
+    input logic cut_word,
+    input logic block_word,
+    input logic end_word,
+    input logic tail_next
 );
 
   localparam int POINTS = points_of(n1_of(WIDEBAND), R5_DIGITS_FULL);
@@ -169,11 +174,16 @@ module aq_capture_chk
   // Judge each RAM write against the window of its decision clock, two clocks
   // earlier. The window already holds a block while its last word is on the
   // way to the RAM, and that write must not count as one into a resident block.
+  logic [1:0] rewrite_past;
+  logic       rewrite_at_write;
+
   always_ff @(posedge clk) begin
     pin_resident_past <= {pin_resident_past[0], pin_resident};
+    rewrite_past      <= {rewrite_past[0], rewrite};
   end
 
   assign pin_resident_at_write = pin_resident_past[1];
+  assign rewrite_at_write      = rewrite_past[1];
 
   // A block that was resident once the pin settled stays protected for as
   // long as the pin holds, also across a restart that drops it from the window
@@ -192,11 +202,26 @@ module aq_capture_chk
     end
   end
 
+  // The last word of the newest block is written again with the next block's
+  // first samples, and keeps the samples of its own block
   pin_respected :
   assert property (@(posedge clk) disable iff (!rst_n)
     pin_valid && (pin_protected || (int'(pin_age) >= PIN_SETTLE && pin_resident_at_write)) &&
       ram_en && ram_we |->
-      32'(ram_addr) < pin_first_word || 32'(ram_addr) > pin_last_word);
+      32'(ram_addr) < pin_first_word || 32'(ram_addr) > pin_last_word ||
+      (rewrite_at_write && 32'(ram_addr) == pin_last_word));
+
+  // ---------------------------------------------------------------------------
+  // Words cut at a block end
+  // ---------------------------------------------------------------------------
+  // A cut word is the block's last word, or the one before it when the tail
+  // word follows
+  cut_word_ends_block :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    cut_word && block_word |-> end_word || tail_next);
+
+  cut_word_narrowband_only :
+  assert property (@(posedge clk) disable iff (!rst_n) cut_word |-> !WIDEBAND);
 
   pinned_block_kept :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -358,5 +383,10 @@ bind aq_capture aq_capture_chk #(
     .ram_addr       (ram_addr),
     .one_shot       (u_writer.one_shot),
     .writing        (u_writer.writing_now),
-    .pause          (u_writer.pause_now)
+    .pause          (u_writer.pause_now),
+    .rewrite        (u_writer.rewrite_now),
+    .cut_word       (u_writer.accepted && u_writer.held_partial),
+    .block_word     (u_writer.in_block),
+    .end_word       (u_writer.end_word),
+    .tail_next      (u_writer.tail_next)
 );

@@ -27,6 +27,7 @@ module aq_capture_writer
     input  logic [AXI_DATA_W-1:0] fifo_data,
     input  logic                  fifo_start,
     input  logic                  fifo_overflow,
+    input  logic                  fifo_partial,
     input  logic [           1:0] fifo_generation,
 
     // pin from the sequencer
@@ -62,15 +63,7 @@ module aq_capture_writer
   localparam int SNAP_WORDS = snapshot_words_of(WIDEBAND);
   localparam int RING_SLOT_W = $clog2(RING_BLOCKS);
 
-  // Blocks between word-aligned block starts: 4 narrowband, 1 wideband
-  function automatic int align_blocks();
-    int group;
-    group = 1;
-    while ((group * POINTS) % SAMPLES_PER_WORD != 0) group = group * 2;
-    return group;
-  endfunction
-
-  localparam int ALIGN = align_blocks();
+  localparam int ALIGN = align_blocks_of(WIDEBAND);
   localparam int ALIGN_W = $clog2(ALIGN);
   localparam int GROUP_WORDS = ALIGN * POINTS / SAMPLES_PER_WORD;
 
@@ -142,6 +135,7 @@ module aq_capture_writer
   logic [  AXI_DATA_W-1:0] held_data;
   logic                    held_start;
   logic                    held_overflow;
+  logic                    held_partial;
   logic [             1:0] held_generation;
 
   logic                    live;
@@ -152,6 +146,9 @@ module aq_capture_writer
   logic [WORDS_LEFT_W-1:0] words_left;
   logic                    block_first;
   logic [  AXI_DATA_W-1:0] previous_word;
+  logic                    tail_pending;
+  logic [             1:0] repeats;
+  logic                    rewrite;
 
   logic [     EPOCH_W-1:0] epoch_reach;
   logic                    pin_allows;
@@ -173,6 +170,12 @@ module aq_capture_writer
   logic                    control_now;
   logic                    accepted;
   logic                    stream_start;
+  logic                    repeat_word;
+  logic                    tail_now;
+  logic                    tail_next;
+  logic                    rewrite_now;
+  logic                    skip_now;
+  logic                    advance_now;
   logic                    overflow_restart;
   logic [             1:0] start_quarter;
   logic                    in_block;
@@ -203,10 +206,21 @@ module aq_capture_writer
   assign start_quarter = epoch[1:0] & QUARTER_MASK;
   assign overflow_restart = stream_start && live;
 
+  // A narrowband block can end inside a stream word. The packer then sends
+  // the word cut at the block end, and the same word again once it is full.
+  // Where the block's last snapshot word takes its samples from the high part
+  // of a stream word, the writer adds a word of its own, the tail, in the
+  // clock after that stream word. The words that follow the block end and
+  // carry no new snapshot word are repeats, and only the last of them is
+  // written, over the block's last word, with the next block's first samples.
+  assign repeat_word = accepted && !held_start && live && (repeats != '0);
+  assign tail_now = tail_pending && live && !control_now;
+
   // A stream that opens on an aligned block starts with that block's first
   // word. Otherwise its first word still belongs to the block before, which
   // the stream does not hold, and is only used to fill the regrid register.
-  assign in_block = (accepted && !held_start && live) || (stream_start && start_quarter == 2'd0);
+  assign in_block = (accepted && !held_start && live && repeats == '0) ||
+      (stream_start && start_quarter == 2'd0) || tail_now;
 
   assign first_now = stream_start || block_first;
   assign words_left_now = stream_start ? quarter_words(2'd0) : words_left;
@@ -215,6 +229,11 @@ module aq_capture_writer
   assign paused_now = !stream_start && paused;
   assign end_word = (words_left_now == WORDS_LEFT_W'(1));
   assign aligned = ((epoch[1:0] & QUARTER_MASK) == 2'd0);
+
+  assign tail_next = in_block && !tail_now && (quarter_now < grid_quarter) &&
+      (words_left_now == WORDS_LEFT_W'(2));
+  assign rewrite_now = repeat_word && rewrite && (repeats == 2'd1);
+  assign skip_now = repeat_word && rewrite && (repeats == 2'd2);
 
   always_comb begin
     write_now      = 1'b0;
@@ -235,12 +254,13 @@ module aq_capture_writer
   end
 
   assign complete_now = write_now && end_word;
-  assign write_target = begin_now ? restart_ptr : write_ptr;
+  assign advance_now = (write_now && !held_partial && !tail_now) || rewrite_now || skip_now;
+  assign write_target = begin_now ? restart_ptr : (tail_now ? write_ptr_next : write_ptr);
   assign one_shot_finished = complete_now && one_shot && (blocks_done + 1'b1 == blocks_target);
 
   // A front-end reset is taken in a clock without a word, so that its event
   // never meets one raised by a word
-  assign reset_now = reset_pending && !held_valid && !control_now && running;
+  assign reset_now = reset_pending && !held_valid && !tail_pending && !control_now && running;
 
   assign window_clear = start_now || reset_now || overflow_restart || resume_restart;
 
@@ -252,13 +272,14 @@ module aq_capture_writer
     one_shot_finished || (start_now && mode == CAP_ONE_SHOT && one_shot_blocks == '0)
   };
 
-  assign fifo_ready = !held_valid;
+  assign fifo_ready = !held_valid && !tail_pending;
 
   // ---------------------------------------------------------------------------
   // Word holding register
   // ---------------------------------------------------------------------------
-  // Words are taken every second clock at most, so that the epoch, the pin
-  // compare and the restart pointer have settled before the next decision.
+  // Words are taken every second clock at most, and not in a tail clock, so
+  // that the epoch, the pin compare and the restart pointer have settled
+  // before the next decision.
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       held_valid <= 1'b0;
@@ -272,6 +293,7 @@ module aq_capture_writer
       held_data       <= fifo_data;
       held_start      <= fifo_start;
       held_overflow   <= fifo_overflow;
+      held_partial    <= fifo_partial;
       held_generation <= fifo_generation;
     end
   end
@@ -293,15 +315,21 @@ module aq_capture_writer
       grid_quarter      <= '0;
       words_left        <= '0;
       block_first       <= 1'b0;
+      tail_pending      <= 1'b0;
+      repeats           <= '0;
+      rewrite           <= 1'b0;
       epoch             <= '0;
       epoch_reach       <= '0 - PIN_REACH;
       write_ptr         <= '0;
     end else begin
+      tail_pending <= 1'b0;
+
       if (stop_now) begin
         running <= 1'b0;
         live    <= 1'b0;
         writing <= 1'b0;
         paused  <= 1'b0;
+        repeats <= '0;
       end else if (start_now) begin
         running           <= !(mode == CAP_ONE_SHOT && one_shot_blocks == '0);
         one_shot          <= (mode == CAP_ONE_SHOT);
@@ -310,10 +338,12 @@ module aq_capture_writer
         live              <= 1'b0;
         writing           <= 1'b0;
         paused            <= 1'b0;
+        repeats           <= '0;
       end else if (reset_now) begin
         live    <= 1'b0;
         writing <= 1'b0;
         paused  <= 1'b0;
+        repeats <= '0;
       end else begin
         if (stream_start) begin
           live         <= 1'b1;
@@ -323,6 +353,11 @@ module aq_capture_writer
           block_first  <= 1'b1;
           writing      <= 1'b0;
           paused       <= 1'b0;
+          repeats      <= '0;
+        end
+
+        if (repeat_word) begin
+          repeats <= repeats - 1'b1;
         end
 
         if (in_block) begin
@@ -332,13 +367,17 @@ module aq_capture_writer
             block_first <= 1'b1;
             epoch       <= epoch + 1'b1;
             epoch_reach <= epoch_reach + 1'b1;
+            repeats     <= {tail_now && held_partial, tail_now ^ held_partial};
+            rewrite     <= write_now;
           end else begin
             words_left  <= words_left_now - 1'b1;
             block_first <= 1'b0;
           end
         end
 
-        if (write_now) begin
+        tail_pending <= tail_next;
+
+        if (advance_now) begin
           write_ptr <= begin_now ? restart_ptr_next : write_ptr_next;
         end
 
@@ -369,8 +408,9 @@ module aq_capture_writer
   // ---------------------------------------------------------------------------
   // Regrid and write request
   // ---------------------------------------------------------------------------
+  // A cut word leaves the regrid register to the full word that follows it
   always_ff @(posedge clk) begin
-    if (accepted) begin
+    if (accepted && !held_partial) begin
       previous_word <= held_data;
     end
   end
@@ -379,14 +419,18 @@ module aq_capture_writer
     if (!rst_n) begin
       write_valid <= 1'b0;
     end else begin
-      write_valid <= write_now;
+      write_valid <= write_now || rewrite_now;
     end
   end
 
   always_ff @(posedge clk) begin
-    if (write_now) begin
+    if (write_now || rewrite_now) begin
       write_addr <= write_target;
-      write_data <= regrid(stream_start ? 2'd0 : grid_quarter, held_data, previous_word);
+      if (tail_now) begin
+        write_data <= regrid(grid_quarter, '0, held_data);
+      end else begin
+        write_data <= regrid(stream_start ? 2'd0 : grid_quarter, held_data, previous_word);
+      end
     end
   end
 

@@ -101,6 +101,17 @@ package aq_pkg;
     return (code_len_of(wideband) + 63) / 64;
   endfunction
 
+  // Blocks between block starts that fall on a snapshot word: 4 narrowband,
+  // 1 wideband
+  function automatic int align_blocks_of(input bit wideband);
+    int points;
+    int group;
+    points = points_of(n1_of(wideband), R5_DIGITS_FULL);
+    group  = 1;
+    while ((group * points) % samples_per_word_of(wideband) != 0) group = group * 2;
+    return group;
+  endfunction
+
   function automatic int snapshot_words_of(input bit wideband);
     return ring_blocks_of(wideband) * points_of(n1_of(wideband), R5_DIGITS_FULL) /
         samples_per_word_of(wideband);
