@@ -164,6 +164,7 @@ module aq_capture
   );
 
   assign ctl.running         = running;
+  assign ctl.start_ready     = !fifo_in_reset;
   assign ctl.epoch_valid     = epoch_valid;
   assign ctl.newest_epoch    = newest_epoch;
   assign ctl.oldest_epoch    = oldest_epoch;

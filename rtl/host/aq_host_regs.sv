@@ -101,6 +101,7 @@ module aq_host_regs
   logic                             abort_wait;
 
   logic                             write_fire;
+  logic                             start_held;
   logic                             read_fire;
   logic          [ AXIL_ADDR_W-1:0] write_addr;
   logic          [ AXIL_ADDR_W-1:0] read_addr;
@@ -126,7 +127,12 @@ module aq_host_regs
   // An ABORT write is answered only when the sequencer has taken or dropped
   // the abort, and no other access is accepted in between, so that a read of
   // ABORT_SEQ or IRQ_STATUS after the response sees the outcome.
-  assign write_fire = active && s_axil_awvalid && s_axil_wvalid && !s_axil_bvalid && !abort_wait;
+  //
+  // A capture START waits while the sample FIFO is in reset, because the
+  // front end could not open the stream at the sample that the START names.
+  assign start_held = write_addr == REG_CAP_CTRL && s_axil_wdata[4] && !cap.start_ready;
+  assign write_fire = active && s_axil_awvalid && s_axil_wvalid && !s_axil_bvalid && !abort_wait &&
+      !start_held;
   assign read_fire = active && s_axil_arvalid && !s_axil_rvalid && !write_fire && !abort_wait;
   assign s_axil_awready = write_fire;
   assign s_axil_wready = write_fire;

@@ -13,6 +13,7 @@ interface aq_capture_ctl_if;
 
   // status
   logic                             running;
+  logic                             start_ready;
   logic                             epoch_valid;
   logic          [     EPOCH_W-1:0] newest_epoch;
   logic          [     EPOCH_W-1:0] oldest_epoch;
@@ -27,6 +28,7 @@ interface aq_capture_ctl_if;
       output start,
       output stop,
       input running,
+      input start_ready,
       input epoch_valid,
       input newest_epoch,
       input oldest_epoch,
@@ -42,6 +44,7 @@ interface aq_capture_ctl_if;
       input start,
       input stop,
       output running,
+      output start_ready,
       output epoch_valid,
       output newest_epoch,
       output oldest_epoch,

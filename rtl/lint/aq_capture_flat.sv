@@ -27,6 +27,7 @@ module aq_capture_flat
     input  logic                             ctl_start,
     input  logic                             ctl_stop,
     output logic                             ctl_running,
+    output logic                             ctl_start_ready,
     output logic                             ctl_epoch_valid,
     output logic          [     EPOCH_W-1:0] ctl_newest_epoch,
     output logic          [     EPOCH_W-1:0] ctl_oldest_epoch,
@@ -65,6 +66,7 @@ module aq_capture_flat
   assign ctl.start           = ctl_start;
   assign ctl.stop            = ctl_stop;
   assign ctl_running         = ctl.running;
+  assign ctl_start_ready     = ctl.start_ready;
   assign ctl_epoch_valid     = ctl.epoch_valid;
   assign ctl_newest_epoch    = ctl.newest_epoch;
   assign ctl_oldest_epoch    = ctl.oldest_epoch;

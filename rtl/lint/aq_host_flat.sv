@@ -104,6 +104,7 @@ module aq_host_flat
     output logic                             cap_start,
     output logic                             cap_stop,
     input  logic                             cap_running,
+    input  logic                             cap_start_ready,
     input  logic                             cap_epoch_valid,
     input  logic          [     EPOCH_W-1:0] cap_newest_epoch,
     input  logic          [     EPOCH_W-1:0] cap_oldest_epoch,
@@ -157,6 +158,7 @@ module aq_host_flat
   // Capture
   // ---------------------------------------------------------------------------
   assign cap.running         = cap_running;
+  assign cap.start_ready     = cap_start_ready;
   assign cap.epoch_valid     = cap_epoch_valid;
   assign cap.newest_epoch    = cap_newest_epoch;
   assign cap.oldest_epoch    = cap_oldest_epoch;
