@@ -265,14 +265,14 @@ its own copy and took 2,107 s of wall time with two jobs.
    9   Sequencer  control   stuck_at_zero           aq_seq_loop.sv:248                   back_to_back    schema  killed
    10  Sequencer  control   stuck_at_zero           aq_seq_slots.sv:224                  disparate       schema  killed
    12  Sequencer  datapath  stuck_at_zero           aq_seq_job.sv:497                    seq_saturated   own     killed
-   13  Host       control   invert_condition        aq_host_regs.sv:168                  reset_engine    schema  killed
-   14  Host       control   stuck_at_zero           aq_host_regs.sv:235                  registers       schema  killed
+   13  Host       control   invert_condition        aq_host_regs.sv:174                  reset_engine    schema  killed
+   14  Host       control   stuck_at_zero           aq_host_regs.sv:241                  registers       schema  killed
    15  Host       control   flip_constant           aq_host_fetch.sv:274                 fetch_chip      own     killed
    16  Host       datapath  stuck_at_zero           aq_host.sv:141                       zero_power      schema  killed
-   17  Capture    control   flip_constant           aq_capture_writer.sv:380             reset_frontend  schema  killed
-   18  Capture    control   invert_condition        aq_capture_writer.sv:379             reset_frontend  schema  killed
-   19  Capture    datapath  stuck_at_zero           aq_capture_packer.sv:57              basic           schema  killed
-   20  Capture    datapath  stuck_at_zero           aq_capture.sv:225                    basic           schema  killed
+   17  Capture    control   flip_constant           aq_capture_writer.sv:420             reset_frontend  schema  killed
+   18  Capture    control   invert_condition        aq_capture_writer.sv:419             reset_frontend  schema  killed
+   19  Capture    datapath  stuck_at_zero           aq_capture_packer.sv:95              basic           schema  killed
+   20  Capture    datapath  stuck_at_zero           aq_capture.sv:235                    basic           schema  killed
    21  Common     control   stuck_at_zero           aq_async_fifo.sv:141                 async_fifo      own     killed
    22  Common     datapath  stuck_at_zero           aq_sync.sv:56                        sync            own     killed
    23  Sequencer  control   stuck_at_zero           aq_seq_job.sv:297                    abort_waiting   schema  killed
@@ -423,6 +423,13 @@ statement's text, and the old text sits on the new line.
    28   Line        69            68             Two-stage wipe-off
    13   Line        162           168            ABORT write answered after its outcome
    14   Line        229           235            As row 13
+   13   Line        168           174            START held while the sample FIFO is in
+                                                 reset
+   14   Line        235           241            As row 13
+   17   Line        380           420            Words cut at a block end
+   18   Line        379           419            As row 17
+   19   Line        57            95             As row 17
+   20   Line        225           235            As row 17
    31   File, unit  41            153            The store's products are formed in the
                                                  shared multiplier, so the row moved from
                                                  ``aq_store_mult.sv`` (store) to the
