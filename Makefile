@@ -132,10 +132,12 @@ $(WB_SWEEP_STEPS): wb-sweep-200.%:
 # Synthesis and mutants
 # =============================================================================
 # make synth runs the OpenROAD flow scripts in $FLOW_HOME up to synthesis and
-# times the netlist at the slow corner. SYN_BUILD selects the narrowband (nb)
-# or wideband (wb) aq_top, with its file list, WIDEBAND value and fe_clk
-# period (5 MHz or 20 MHz). SYN_TOP, SYN_FLIST and SYN_PARAMS select another
-# top, for example a unit through its flat-port shell:
+# times the netlist at the slow corner. It passes only if syn/report.tcl finds
+# the build's clock periods, and slack is reported, not checked. SYN_BUILD
+# selects the narrowband (nb) or wideband (wb) aq_top, with its file list,
+# WIDEBAND value and fe_clk period (5 MHz or 20 MHz). SYN_TOP, SYN_FLIST and
+# SYN_PARAMS select another top, for example a unit through its flat-port
+# shell:
 #   make synth SYN_TOP=aq_transform_flat SYN_FLIST=syn/aq_syn_units.f \
 #              SYN_PARAMS="N1=8 R5_DIGITS=4"
 SYN_BUILD         ?= nb
@@ -184,12 +186,16 @@ synth:
 	  { tail -30 $(SYN_WORK).synth.log; echo "synth: flow failed, see $(SYN_WORK).synth.log"; exit 1; }
 	$(SYN_FLOW) run RUN_SCRIPT=$(CURDIR)/syn/report.tcl RUN_LOG_NAME_STEM=report \
 	  > $(SYN_WORK).report.log 2>&1 || \
+	  grep -q '^RESULT: synth $(SYN_TOP) fail' $(SYN_WORK).report.log || \
 	  { tail -30 $(SYN_WORK).report.log; echo "synth: report failed, see $(SYN_WORK).report.log"; exit 1; }
 	@grep -E '^(FIGURE|PATH|PAIR|reset|failing|worst hold|no timing)' $(SYN_WORK).report.log | head -120
+	@grep -E '^(FAIL|RESULT)' $(SYN_WORK).report.log || true
 	@for figure in $(SYN_FIGURES); do \
 	  grep -q "^FIGURE: synth $(SYN_TOP) $$figure" $(SYN_WORK).report.log || \
 	    { echo "synth: no $$figure figure in $(SYN_WORK).report.log"; exit 1; }; \
 	done
+	@grep -q "^RESULT: synth $(SYN_TOP) pass$$" $(SYN_WORK).report.log || \
+	  { echo "synth: no pass, see $(SYN_WORK).report.log"; exit 1; }
 
 # -----------------------------------------------------------------------------
 # Gate level

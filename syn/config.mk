@@ -16,9 +16,18 @@ SYN_ROOT        ?= $(abspath $(SYN_HOME)/..)
 SYN_TOP         ?= aq_top
 SYN_FLIST       ?= syn/aq_syn_nb.f
 SYN_PARAMS      ?=
-SYN_FE_PERIOD   ?= $(if $(filter WIDEBAND=1 -GWIDEBAND=1,$(SYN_PARAMS) $(SYN_ENTRIES)),50000,200000)
+SYN_FE_PERIOD   ?= $(if $(syn_wideband),50000,200000)
 SYN_CLK_PERIOD  ?= 1666
 SYN_BLOCKS      ?=
+
+syn_wideband = $(filter WIDEBAND=1 -GWIDEBAND=1,$(SYN_PARAMS) $(SYN_ENTRIES))
+
+# Sign-off periods of the build, which syn/report.tcl and syn/pnr_report.tcl
+# compare with the clocks of the run. They are set apart from SYN_CLK_PERIOD
+# and SYN_FE_PERIOD, and cannot be overridden, so a run at another period
+# fails its report.
+override export AQ_SIGNOFF_CLK_PERIOD = 1666
+override export AQ_SIGNOFF_FE_PERIOD  = $(if $(syn_wideband),50000,200000)
 
 syn_words  = $(shell sed -e 's://.*$$::' -e 's/^[[:space:]]*-f[[:space:]]*/@/' $(1))
 syn_expand = $(foreach word,$(call syn_words,$(1)),$(if $(filter @%,$(word)),$(call syn_expand,$(SYN_ROOT)/$(word:@%=%)),$(word)))

@@ -139,16 +139,24 @@ if {$violations ne "0" || $markers != 0} {
 }
 
 # -----------------------------------------------------------------------------
-# Timing per corner
+# Clock periods
 # -----------------------------------------------------------------------------
-foreach clock_name {clk fe_clk} {
-  set clock [get_clocks -quiet $clock_name]
-  if {[llength $clock] > 0} {
-    puts [format "FIGURE: pnr %s clock %s period %.0f ps" $top $clock_name \
-      [get_property $clock period]]
+# A layout that meets timing at another period than the build's is no pass
+source $::env(AQ_SYN_HOME)/clock_periods.tcl
+lassign [aq_clock_periods] periods period_errors
+foreach entry $periods {
+  lassign $entry clock_name period expected
+  if {$period ne ""} {
+    puts [format "FIGURE: pnr %s clock %s period %.0f ps" $top $clock_name $period]
   }
 }
+foreach message $period_errors {
+  fail $message
+}
 
+# -----------------------------------------------------------------------------
+# Timing per corner
+# -----------------------------------------------------------------------------
 foreach corner_name $::env(CORNERS) {
   set scene [sta::find_scene $corner_name]
   if {$scene eq "NULL" || $scene eq ""} {

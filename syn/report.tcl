@@ -1,5 +1,5 @@
 # =============================================================================
-# report.tcl  Post-synthesis size and timing figures
+# report.tcl  Post-synthesis size, timing and clock period check
 # =============================================================================
 
 source $::env(SCRIPTS_DIR)/load.tcl
@@ -36,6 +36,23 @@ foreach inst [$block getInsts] {
 puts [format "FIGURE: synth %s standard cells %d, macros %d" $top $cells $macros]
 puts [format "FIGURE: synth %s area %.0f um2 (standard cells %.0f, macros %.0f)" $top \
   [expr {$cell_area + $macro_area}] $cell_area $macro_area]
+
+# -----------------------------------------------------------------------------
+# Clock periods
+# -----------------------------------------------------------------------------
+# The clock periods are the only pass condition of synthesis. Negative slack
+# before placement is reported below and does not fail the run.
+source $::env(AQ_SYN_HOME)/clock_periods.tcl
+lassign [aq_clock_periods] periods period_errors
+foreach entry $periods {
+  lassign $entry clock_name period expected
+  if {$period ne ""} {
+    puts [format "FIGURE: synth %s clock %s period %.0f ps" $top $clock_name $period]
+  }
+}
+foreach message $period_errors {
+  puts "FAIL: $message"
+}
 
 # -----------------------------------------------------------------------------
 # Timing
@@ -143,3 +160,13 @@ foreach entry [lsort -real -index 0 $ranked] {
   lassign [dict get $pairs $key] worst count most widest
   puts [format "PAIR %10.1f %6d %4d %6d  %s" $worst $count $most $widest $key]
 }
+
+# -----------------------------------------------------------------------------
+# Verdict
+# -----------------------------------------------------------------------------
+if {[llength $period_errors] > 0} {
+  puts "RESULT: synth $top fail, [llength $period_errors] checks failed"
+  exit 1
+}
+puts "RESULT: synth $top pass"
+exit 0
