@@ -48,6 +48,20 @@ and the netlist and logs are left in ``build/syn/aq_top_nb`` or
 another top, such as a unit through its flat-port shell, which is how the
 partitions of section 4 are sized.
 
+The report ``syn/report.tcl`` compares the period of clk, and of fe_clk where
+the top has that port, with the sign-off periods of section 1 for the build.
+``syn/config.mk`` exports these as ``AQ_SIGNOFF_CLK_PERIOD`` and
+``AQ_SIGNOFF_FE_PERIOD``, with the build taken from ``WIDEBAND=1`` in
+``SYN_PARAMS`` or the file list. They do not follow ``SYN_CLK_PERIOD`` or
+``SYN_FE_PERIOD`` and cannot be set on the command line. A missing clock, or
+a period more than 0.01 ps from its sign-off value, fails the report, which
+ends with ``RESULT: synth <top> pass`` or ``fail``, and ``make synth`` fails
+unless it reads the pass. The period is the only pass condition of
+synthesis. Slack before placement is reported and does not fail the run. A
+wideband capture shell needs ``SYN_BUILD=wb`` as well as ``WIDEBAND=1``,
+because ``make synth`` passes the fe_clk period of ``SYN_BUILD`` and the
+report would otherwise fail.
+
 Table 2 gives the figures of ``make synth`` and ``make synth SYN_BUILD=wb`` on
 the full-size designs of the present RTL, before placement and with ideal
 clocks. Paths from the reset ports are left out of the setup figures, because
@@ -67,6 +81,8 @@ placement buffers the reset nets.
    Setup TNS                                     0 ps, no failing endpoint       0 ps, no failing endpoint               0 ps
    Worst hold slack, fast corner, ideal clocks   -6.8 ps                         -6.8 ps                                 Repaired in layout
    Synthesis run time and peak memory            37 min, 2.1 GB                  42 min, 2.3 GB                          None
+   Clock periods, defaults of the command        clk 1,666 ps, fe_clk            clk 1,666 ps, fe_clk 50,000 ps          Those of section 1
+                                                 200,000 ps
    ============================================  ==============================  ======================================  ==================
 
 Run times are the wall-clock times of the flow's synthesis step on a shared
@@ -104,6 +120,19 @@ paths were then pipelined or duplicated.
 ``aq_top`` has not been laid out, so a path between units is timed only here,
 before placement. The layout partitions see their neighbours only through
 the port budgets of section 4.3.
+
+The runs of this section predate the period check, as does every run
+recorded in this document except the reruns of the cell sum and the capture
+(sections 4.1 and 4.2). Their periods are known only as the defaults of the
+commands given. Before the check, no command in this document or in the
+history of the repository set ``SYN_CLK_PERIOD`` or ``SYN_FE_PERIOD``.
+``SYN_CLK_PERIOD`` has been 1,666 ps in ``syn/config.mk`` since the flow was
+added, and ``make synth SYN_BUILD=wb`` has passed an fe_clk period of
+50,000 ps since ``SYN_BUILD`` was added, before the first wideband run was
+recorded. The reports of these runs printed the clk period beside the worst
+setup slack but compared none, and no run log is kept, so no committed record
+shows that they used the defaults. The periods that the tables of sections 2
+and 4 give for them are those defaults.
 
 3. Gate-level simulation
 ========================
@@ -296,13 +325,40 @@ a failure.
    Routing                     Every signal net with two or more pins has a route
    Router DRC                  Zero violations in the last router iteration and in ``5_route_drc.rpt``
    Setup and hold, WC and BC   Worst slack 0 ps or better, with propagated clocks and extracted parasitics
-   Clocks                      clk at 1,666 ps (600 MHz), fe_clk at 200,000 ps (5 MHz) or, in the wideband
-                               build, 50,000 ps (20 MHz)
+   Clocks                      clk at 1,666 ps (600 MHz) and, where the partition has the port fe_clk, fe_clk
+                               at 200,000 ps (5 MHz) or, in the wideband build, 50,000 ps (20 MHz), each within
+                               0.01 ps. A missing clock fails.
    Port delays                 Every connected port that is not tied to a constant starts or ends a setup path
                                and a hold path, from its own minimum and maximum delay
    Clock crossings             Where fe_clk exists, every crossing bound of the constraints finds at least one
                                register
    ==========================  ================================================================================
+
+The clock check reads the periods from the final constraints of the run and
+compares them with the sign-off periods that ``syn/config.mk`` exports for
+the build (section 2), which ``SYN_CLK_PERIOD`` and ``SYN_FE_PERIOD`` do not
+change. A layout made at another period therefore fails even where it meets
+timing, and so does ``make pnr-report`` on such a run, with or without the
+override on its command line.
+
+The cell sum was laid out again with the check, and the command below passes
+with clk at 1,666 ps in 12 minutes and 1.4 GB. It gives every figure of the
+cell sum column of Table 9 again. The same command with
+``SYN_CLK_PERIOD=2000`` and its own ``PNR_WORK`` meets setup and hold at both
+corners at 2,000 ps (+789.0 ps setup at WC, +58.7 ps hold at BC) and fails
+the clock check::
+
+   make pnr PNR_CORES=2 SYN_TOP=aq_detect_cell_sum SYN_FLIST=syn/aq_syn_units.f SYN_PARAMS=
+
+Every other run of sections 4.2 to 4.7 predates the check. Those runs were
+made by the commands given, which set no period, and ``make pnr`` has never
+passed a period to the flow. The periods that the tables give for them are
+therefore the defaults of ``syn/config.mk`` (section 2). The reports of the
+runs that reached the final check printed the periods without comparing
+them, and no run log is kept, so no committed record shows that the defaults
+were used. The rerun of the cell sum repeats its slack figures, which a clk
+period other than 1,666 ps would have changed, and that column at least
+agrees with 1,666 ps.
 
 The macros of a partition are placed by ``syn/macro_place.tcl``, which the
 flow runs just before its own macro placer. The macros stand in columns of
@@ -323,43 +379,46 @@ parameters, or one of a unit's own sub-modules, which has flat ports and the
 narrowband parameters by default. Table 7 gives the size of each candidate
 from ``make synth`` with ``SYN_FLIST=syn/aq_syn_units.f`` and the top and
 parameters shown, before placement and with ideal clocks, with the port
-budgets of section 4.3. The rows of the carrier lane, the transform kernels
-and twiddle multiplier, the store product lane, the detect lane and result
-and the host are of the present RTL. The other rows (capture, whole replica,
-transform, radix-5 kernel, store, detect, top-K list, cell sum, merge and
-sequencer) were run before every multiplier spanned two stages, and the whole
-units among them contain multipliers that have changed since.
+budgets of section 4.3 and the default clock periods of section 2. The rows
+of the carrier lane, the transform kernels and twiddle multiplier, the store
+product lane, the detect lane and result and the host are of the present
+RTL. The other rows (capture, whole replica, transform, radix-5 kernel,
+store, detect, top-K list, cell sum, merge and sequencer) were run before
+every multiplier spanned two stages, and the whole units among them contain
+multipliers that have changed since. The capture and the cell sum were
+synthesized again with the period check, and both passed with the figures
+of their rows.
 
 .. table:: Table 7. Synthesis of the candidate partitions
 
-   =============================  ==============================================================  ==============  ======  =================
-   Unit or sub-module             Top and parameters                                              Standard cells  Macros  Worst setup slack
-   =============================  ==============================================================  ==============  ======  =================
-   Capture, with the fe_clk side  ``aq_capture_flat``, ``WIDEBAND=0``                             13,518          40      +535.7 ps
-   Replica                        ``aq_replica_flat``, ``WIDEBAND=0``                             38,489          0       +280.1 ps
-   Replica carrier lane           ``aq_replica_carrier``                                          3,140           0       +497.1 ps
-   Transform                      ``aq_transform_flat``, ``N1=8 R5_DIGITS=4``                     122,955         40      +674.7 ps
-   Transform                      ``aq_transform_flat``, ``N1=8 R5_DIGITS=2``                     154,368         0       +676.9 ps
-   Radix-5 kernel                 ``aq_xf_r5``, ``N2=25``                                         75,795          0       +793.7 ps
-   Radix-5 twiddle multiplier     ``aq_xf_cmul``, ``TW_W=19``                                     12,411          0       +260.0 ps
-   Radix-5 Winograd core          ``aq_xf_wino5``                                                 16,619          0       +129.3 ps
-   Eight-point kernel             ``aq_xf_p8``                                                    21,269          0       +743.9 ps
-   Sixteen-point kernel           ``aq_xf_p16``                                                   66,283          0       +654.1 ps
-   Two-point kernel               ``aq_xf_p2``                                                    23,859          0       +494.3 ps
-   Spectrum store                 ``aq_spectrum_store_flat``, ``WIDEBAND=0``                      83,241          45      +251.6 ps
-   Spectrum store                 ``aq_spectrum_store_flat``, ``WIDEBAND=0 R5_DIGITS=2``          106,340         5       +78.0 ps
-   Spectrum store                 ``aq_spectrum_store_flat``, ``WIDEBAND=1 R5_DIGITS=2``          58,147          10      +188.3 ps
-   Store product lane             ``aq_store_cmul``, ``LEFT_MAX=16 AMOUNT_W=5``                   7,853           0       +695.8 ps
-   Detect                         ``aq_detect_flat``, ``WIDEBAND=0``                              104,975         280     +558.4 ps
-   Detect                         ``aq_detect_flat``, ``WIDEBAND=1 R5_DIGITS=2``                  59,117          10      +454.8 ps
-   Detect lane                    ``aq_detect_lane``                                              9,942           56      +710.4 ps
-   Detect top-K list              ``aq_detect_topk``                                              6,041           0       +571.0 ps
-   Detect cell sum                ``aq_detect_cell_sum``                                          1,267           0       +739.9 ps
-   Detect merge                   ``aq_detect_merge``                                             19,419          0       +661.9 ps
-   Detect result                  ``aq_detect_result``                                            9,536           0       +317.7 ps
-   Sequencer                      ``aq_sequencer_flat``, ``WIDEBAND=0``                           11,533          0       +155.4 ps
-   Host                           ``aq_host_flat``, ``WIDEBAND=0``                                8,677           0       +132.5 ps 
-   =============================  ==============================================================  ==============  ======  =================
+   =============================  ==============================================================  ==============  ======  =================  ===============================
+   Unit or sub-module             Top and parameters                                              Standard cells  Macros  Worst setup slack  Clock periods
+   =============================  ==============================================================  ==============  ======  =================  ===============================
+   Capture, with the fe_clk side  ``aq_capture_flat``, ``WIDEBAND=0``                             13,518          40      +535.7 ps          clk 1,666 ps, fe_clk 200,000 ps
+   Replica                        ``aq_replica_flat``, ``WIDEBAND=0``                             38,489          0       +280.1 ps          clk 1,666 ps
+   Replica carrier lane           ``aq_replica_carrier``                                          3,140           0       +497.1 ps          clk 1,666 ps
+   Transform                      ``aq_transform_flat``, ``N1=8 R5_DIGITS=4``                     122,955         40      +674.7 ps          clk 1,666 ps
+   Transform                      ``aq_transform_flat``, ``N1=8 R5_DIGITS=2``                     154,368         0       +676.9 ps          clk 1,666 ps
+   Radix-5 kernel                 ``aq_xf_r5``, ``N2=25``                                         75,795          0       +793.7 ps          clk 1,666 ps
+   Radix-5 twiddle multiplier     ``aq_xf_cmul``, ``TW_W=19``                                     12,411          0       +260.0 ps          clk 1,666 ps
+   Radix-5 Winograd core          ``aq_xf_wino5``                                                 16,619          0       +129.3 ps          clk 1,666 ps
+   Eight-point kernel             ``aq_xf_p8``                                                    21,269          0       +743.9 ps          clk 1,666 ps
+   Sixteen-point kernel           ``aq_xf_p16``                                                   66,283          0       +654.1 ps          clk 1,666 ps
+   Two-point kernel               ``aq_xf_p2``                                                    23,859          0       +494.3 ps          clk 1,666 ps
+   Spectrum store                 ``aq_spectrum_store_flat``, ``WIDEBAND=0``                      83,241          45      +251.6 ps          clk 1,666 ps
+   Spectrum store                 ``aq_spectrum_store_flat``, ``WIDEBAND=0 R5_DIGITS=2``          106,340         5       +78.0 ps           clk 1,666 ps
+   Spectrum store                 ``aq_spectrum_store_flat``, ``WIDEBAND=1 R5_DIGITS=2``          58,147          10      +188.3 ps          clk 1,666 ps
+   Store product lane             ``aq_store_cmul``, ``LEFT_MAX=16 AMOUNT_W=5``                   7,853           0       +695.8 ps          clk 1,666 ps
+   Detect                         ``aq_detect_flat``, ``WIDEBAND=0``                              104,975         280     +558.4 ps          clk 1,666 ps
+   Detect                         ``aq_detect_flat``, ``WIDEBAND=1 R5_DIGITS=2``                  59,117          10      +454.8 ps          clk 1,666 ps
+   Detect lane                    ``aq_detect_lane``                                              9,942           56      +710.4 ps          clk 1,666 ps
+   Detect top-K list              ``aq_detect_topk``                                              6,041           0       +571.0 ps          clk 1,666 ps
+   Detect cell sum                ``aq_detect_cell_sum``                                          1,267           0       +739.9 ps          clk 1,666 ps
+   Detect merge                   ``aq_detect_merge``                                             19,419          0       +661.9 ps          clk 1,666 ps
+   Detect result                  ``aq_detect_result``                                            9,536           0       +317.7 ps          clk 1,666 ps
+   Sequencer                      ``aq_sequencer_flat``, ``WIDEBAND=0``                           11,533          0       +155.4 ps          clk 1,666 ps
+   Host                           ``aq_host_flat``, ``WIDEBAND=0``                                8,677           0       +132.5 ps          clk 1,666 ps
+   =============================  ==============================================================  ==============  ======  =================  ===============================
 
 Fewer transform points do not make a unit smaller. An array of 4,096 bits or
 less is built from flip-flops instead of a macro, so the store at 200 points
@@ -511,6 +570,7 @@ six partitions.
    Top and parameters                          ``aq_host_flat``,         ``aq_detect_cell_sum``    ``aq_detect_merge``       ``aq_xf_p2``              ``aq_xf_wino5``           ``aq_detect_lane``
                                                ``WIDEBAND=0``
    Result                                      Pass                      Pass                      Pass                      Pass                      Pass                      Pass
+   Clock periods, defaults of the command      clk 1,666 ps              clk 1,666 ps              clk 1,666 ps              clk 1,666 ps              clk 1,666 ps              clk 1,666 ps
    Port reference pin, arrival late and early  191.9 ps, 111.8 ps        133.9 ps, 67.0 ps         244.0 ps, 147.1 ps        253.4 ps, 158.4 ps        229.8 ps, 136.3 ps        450.6 ps, 291.6 ps
    Hold buffers after clock tree synthesis     1,992                     511                       2,960                     4,677                     3,306                     2,564
    Standard cells                              10,776                    1,990                     24,097                    29,828                    21,684                    19,325
@@ -540,6 +600,7 @@ were laid out again with the present ones.
    Top and parameters                          ``aq_replica_carrier``    ``aq_detect_topk``        ``aq_store_cmul``,            ``aq_sequencer_flat``,
                                                                                                    ``LEFT_MAX=16 AMOUNT_W=5``    ``WIDEBAND=0``
    Result                                      Pass                      Pass                      Pass                          Pass
+   Clock periods, defaults of the command      clk 1,666 ps              clk 1,666 ps              clk 1,666 ps                  clk 1,666 ps
    Port reference pin, arrival late and early  134.0 ps, 67.3 ps         151.9 ps, 85.3 ps         147.0 ps, 85.8 ps             201.9 ps, 118.9 ps
    Hold buffers after clock tree synthesis     339                       1,505                     347                           2,902
    Standard cells                              3,241                     7,589                     8,782                         14,706
@@ -582,6 +643,7 @@ those of the detect lane, have the input budget of register outputs
    Top and parameters                          ``aq_xf_cmul``,             ``aq_xf_wino5``             ``aq_detect_lane``          ``aq_store_cmul``,          ``aq_replica_carrier``
                                                ``TW_W=19``                                                                         ``LEFT_MAX=16 AMOUNT_W=5``
    Result                                      Pass                        Pass                        Pass                        Pass                        Pass
+   Clock periods, defaults of the command      clk 1,666 ps                clk 1,666 ps                clk 1,666 ps                clk 1,666 ps                clk 1,666 ps
    Port reference pin, arrival late and early  167.2 ps, 104.9 ps          212.0 ps, 125.3 ps          461.1 ps, 300.9 ps          136.2 ps, 79.9 ps           136.2 ps, 69.3 ps
    Hold buffers after clock tree synthesis     141                         2,010                       2,245                       253                         281
    Standard cells                              12,575                      18,596                      19,270                      7,960                       3,324
@@ -609,7 +671,7 @@ write response, and its synthesis gives +132.5 ps.
 4.5 Results with earlier constraints
 ------------------------------------
 
-Tables 11 to 13 give the runs with earlier constraints. The sequencer, the
+Tables 12 to 14 give the runs with earlier constraints. The sequencer, the
 host, the detect result and the top-K list were timed from the ideal edge
 with no clock latency on the ports, and the host run is of the RTL before
 CAP_BLOCKS was widened to eight bits, which adds one flip-flop and one
@@ -621,6 +683,7 @@ register read bit to the host.
    Figure                                      Sequencer                 Host, earlier run         Detect result
    ==========================================  ========================  ========================  ========================
    Result                                      Pass                      Pass                      Pass
+   Clock periods, defaults of the command      clk 1,666 ps              clk 1,666 ps              clk 1,666 ps
    Standard cells                              12,352                    9,354                     9,825
    Macros                                      0                         0                         0
    Area, cells and macros                      1,826 um2                 1,286 um2                 1,376 um2
@@ -644,6 +707,7 @@ was laid out with the ``clk_io`` source latency and a hold margin of 30 ps.
    Figure                                      Detect top-K list         Transform Winograd core
    ==========================================  ========================  ========================
    Result                                      Pass                      Fail, hold at BC
+   Clock periods, defaults of the command      clk 1,666 ps              clk 1,666 ps
    Port clock, late and early                  Ideal edge                ``clk_io`` latency,
                                                                          229.8 ps, 137.4 ps
    Standard cells                              6,163                     21,444
@@ -677,6 +741,7 @@ Table 14 gives the transform, replica and store partitions.
                                                multiplier                kernel
    ==========================================  ========================  ========================  ========================  ========================
    Result                                      Pass                      Pass                      Pass                      Pass
+   Clock periods, defaults of the command      clk 1,666 ps              clk 1,666 ps              clk 1,666 ps              clk 1,666 ps
    Standard cells                              12,577                    23,845                    2,900                     8,435
    Macros                                      0                         0                         0                         0
    Area, cells and macros                      1,803 um2                 3,616 um2                 354 um2                   1,077 um2
@@ -693,7 +758,7 @@ Table 14 gives the transform, replica and store partitions.
 
 The sequencer and host figures of Table 12 come from ``make pnr-report`` on
 their finished ``make pnr`` runs, repeated after a fix to the port check of
-``syn/pnr_report.tcl``. The other figures of Tables 11 to 13 come from
+``syn/pnr_report.tcl``. The other figures of Tables 12 to 14 come from
 ``make pnr`` itself, on two cores each (``PNR_CORES=2``) that other jobs
 shared, in 28 minutes (top-K list and carrier lane), 47 minutes (detect
 result), 54 minutes (twiddle multiplier), 61 minutes (store product lane) and
@@ -720,6 +785,7 @@ more than an hour in the flow's own macro placer.
    =========================================================  ========================================  ========================================
    Macros, placement                                          40 in 7 pairs of 3 tiers, channels of     56 in 6 pairs of 5 tiers, channels of
                                                               35.7 um                                   13.3 um
+   Clock periods, defaults of the command                     clk 1,666 ps, fe_clk 200,000 ps           clk 1,666 ps
    Setup at WC, worst and TNS                                 -1,286.7 ps, -140,818 ps                  +46.7 ps, 0.0 ps
    Hold, worst over WC and BC                                 +0.1 ps                                   +0.1 ps
    Clock latency on the worst skew path, register and macro   513 ps and 881 ps                         530 ps and 358 ps
@@ -810,6 +876,8 @@ the capture. Arrivals are those of the rising edge of clk at the clock pins.
    Setup at BC, worst and TNS                  +549.9 ps, 0.0 ps         +549.1 ps, 0.0 ps
    Hold at WC, worst and TNS                   +60.4 ps, 0.0 ps          +61.1 ps, 0.0 ps
    Hold at BC, worst and TNS                   +56.1 ps, 0.0 ps          +59.7 ps, 0.0 ps
+   Clock periods, defaults of the command      clk 1,666 ps, fe_clk      clk 1,666 ps, fe_clk
+                                               200,000 ps                200,000 ps
    ==========================================  ========================  ==========================
 
 With the default clustering and before the repair, the 169 registers that
@@ -899,28 +967,28 @@ counts are those of Table 7, on the same RTL.
 
 .. table:: Table 17. Tops with hard blocks
 
-   ================================================  ==============  ============================  =================  ======================
-   Top                                               Standard cells  Macros                        Worst setup slack  Flat standard cells
-   ================================================  ==============  ============================  =================  ======================
-   ``aq_spectrum_store_flat``, ``WIDEBAND=0``        42,321          45 RAM macros and 5 blocks    +197.5 ps          83,241
-   ``aq_detect_flat``, ``WIDEBAND=0``                29,752          10 blocks                     +441.9 ps          104,975
-   ``aq_transform_flat``, ``N1=8 R5_DIGITS=4``       53,307          40 RAM macros and 5 blocks    +594.7 ps          122,955
-   ``aq_xf_r5`` (625 points)                         33,257          4 blocks                      +594.7 ps          Not run at this length
-   ================================================  ==============  ============================  =================  ======================
+   ================================================  ==============  ============================  =================  ======================  ==============
+   Top                                               Standard cells  Macros                        Worst setup slack  Flat standard cells     Clock periods
+   ================================================  ==============  ============================  =================  ======================  ==============
+   ``aq_spectrum_store_flat``, ``WIDEBAND=0``        42,321          45 RAM macros and 5 blocks    +197.5 ps          83,241                  clk 1,666 ps
+   ``aq_detect_flat``, ``WIDEBAND=0``                29,752          10 blocks                     +441.9 ps          104,975                 clk 1,666 ps
+   ``aq_transform_flat``, ``N1=8 R5_DIGITS=4``       53,307          40 RAM macros and 5 blocks    +594.7 ps          122,955                 clk 1,666 ps
+   ``aq_xf_r5`` (625 points)                         33,257          4 blocks                      +594.7 ps          Not run at this length  clk 1,666 ps
+   ================================================  ==============  ============================  =================  ======================  ==============
 
 Table 18 gives the blocks, each laid out once for all its instances.
 
 .. table:: Table 18. Hard blocks
 
-   ================================================  ==========================================  ==============  ======
-   Block                                             Instances                                   Standard cells  Macros
-   ================================================  ==========================================  ==============  ======
-   ``aq_store_cmul``, ``LEFT_MAX=16 AMOUNT_W=5``     5 in the store                              8,613           0
-   ``aq_detect_lane``                                5 in the detect                             9,702           56
-   ``aq_detect_topk``                                5 in the detect                             6,041           0
-   ``aq_xf_cmul``                                    4 in the transform or the radix-5 kernel    12,537          0
-   ``aq_xf_p8``                                      1 in the transform                          21,627          0
-   ================================================  ==========================================  ==============  ======
+   ================================================  ==========================================  ==============  ======  ==============
+   Block                                             Instances                                   Standard cells  Macros  Clock periods
+   ================================================  ==========================================  ==============  ======  ==============
+   ``aq_store_cmul``, ``LEFT_MAX=16 AMOUNT_W=5``     5 in the store                              8,613           0       clk 1,666 ps
+   ``aq_detect_lane``                                5 in the detect                             9,702           56      clk 1,666 ps
+   ``aq_detect_topk``                                5 in the detect                             6,041           0       clk 1,666 ps
+   ``aq_xf_cmul``                                    4 in the transform or the radix-5 kernel    12,537          0       clk 1,666 ps
+   ``aq_xf_p8``                                      1 in the transform                          21,627          0       clk 1,666 ps
+   ================================================  ==========================================  ==============  ======  ==============
 
 With their blocks the store comes to 85,386 standard cells against 83,241
 flat, the detect to 108,467 against 104,975 and the transform to 125,082
