@@ -149,7 +149,7 @@ SYN_FE_PERIOD_wb  := 50000
 SYN_TOP       ?= aq_top
 SYN_FLIST     ?= syn/aq_syn_$(SYN_BUILD).f
 SYN_PARAMS    ?= $(SYN_PARAMS_$(SYN_BUILD))
-SYN_FE_PERIOD ?= $(SYN_FE_PERIOD_$(SYN_BUILD))
+SYN_FE_PERIOD ?= $(if $(filter WIDEBAND=1,$(SYN_PARAMS)),$(SYN_FE_PERIOD_wb),$(SYN_FE_PERIOD_nb))
 SYN_ROOT      ?= $(CURDIR)
 SYN_CORES     ?= $(shell nproc 2>/dev/null || echo 1)
 SYN_WORK       = $(abspath $(BUILD))/syn/$(SYN_TOP)_$(SYN_BUILD)

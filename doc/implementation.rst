@@ -57,10 +57,9 @@ the top has that port, with the sign-off periods of section 1 for the build.
 a period more than 0.01 ps from its sign-off value, fails the report, which
 ends with ``RESULT: synth <top> pass`` or ``fail``, and ``make synth`` fails
 unless it reads the pass. The period is the only pass condition of
-synthesis. Slack before placement is reported and does not fail the run. A
-wideband capture shell needs ``SYN_BUILD=wb`` as well as ``WIDEBAND=1``,
-because ``make synth`` passes the fe_clk period of ``SYN_BUILD`` and the
-report would otherwise fail.
+synthesis. Slack before placement is reported and does not fail the run.
+``make synth`` and ``make pnr`` take the fe_clk period from ``WIDEBAND=1``
+in ``SYN_PARAMS`` in the same way.
 
 Table 2 gives the figures of ``make synth`` and ``make synth SYN_BUILD=wb`` on
 the full-size designs of the present RTL, before placement and with ideal
