@@ -29,8 +29,12 @@ other parameter.
 The packer shifts samples into a word in arrival order, so sample n of a word
 sits in the bits given by Table 1. A stream is the run of samples from a
 start or restart. Its first word carries a start flag, and every word carries
-the two-bit stream generation. Words are written only when complete, because
-the snapshot RAM has no write mask.
+the two-bit stream generation. A word is sent when it is full, and also when
+a block of the stream ends inside it. Such a cut word carries a flag and
+holds the samples up to the block end in its low bits, and the same word is
+sent again once it is full. The packer finds these ends by counting the words
+of the stream in groups of four blocks (625 words). A wideband block ends on
+a word, so the wideband packer sends no cut word.
 
 .. table:: Table 1. Snapshot word formats
 
@@ -48,11 +52,16 @@ packer opens a new stream when the value it sees changes, and the writer
 drops every word whose generation differs from its own. Words still in the
 FIFO from before a START are discarded that way.
 
-The packer sees a START at the third rising edge of ``fe_clk`` after the
-START clock (two synchronizer stages), and the sample taken at that edge is
-sample 0 of the new stream. A testbench that holds ``fe_valid`` low for four
-``fe_clk`` cycles after START therefore knows that the next sample opens the
-stream. After a front-end reset the stream opens with the first sample taken
+The register file raises ``start`` in the clock after the one in which the
+register port accepts the START write, and the writer steps the generation
+at the end of that clock. The packer sees the new generation at the third
+rising edge of ``fe_clk`` after that (two synchronizer stages), and the sample
+taken at that edge is sample 0 of the new stream. A testbench that holds
+``fe_valid`` low for four ``fe_clk`` cycles after START therefore knows that
+the next sample opens the stream. The packer drops samples while the sample
+FIFO is in reset, so the capture shows ``start_ready`` low on its control
+interface in that time, and the register port holds a START write until it
+rises. After a front-end reset the stream opens with the first sample taken
 once the sample FIFO has left reset, which takes a few clocks of both
 domains.
 
@@ -79,16 +88,42 @@ position (e mod D) N + n. Table 2 gives the layout.
    ==========  ====  ===============  ===============================  ===================
 
 In the narrowband build three of every four block boundaries fall inside a
-word. Such a word belongs to the earlier block, which completes when the word
-is written. Writing it already overwrites the first samples of the next
-slot, so the block after the newest is never resident.
+word. Such a word belongs to the earlier block. It is written when the
+block's last sample is in, with the samples above the block end left over
+from the word before, and that write completes the block. It is written
+again once the next block's first samples are in. Writing it overwrites the
+first samples of the next slot, so the block after the newest is never
+resident, and the second write keeps the samples of the earlier block.
 
 A stream that starts at an epoch that is not a multiple of 4 has its word
 grid offset from the ring's by 8 (e mod 4) samples. The writer rebuilds ring
 words from the current and the previous stream word with a fixed shift of 16,
 32 or 48 bits, chosen once per stream. It counts the words of each block
 (157, 156, 156 and 156 in a narrowband group of four, 2,500 in wideband) to
-find block ends, and divides nothing.
+find block ends, and divides nothing. A cut word does not enter the previous
+word register, and the full word sent after it writes the same ring word
+again.
+
+Where the block's last ring word takes the block's last samples from the high
+part of a stream word, which happens when the block's position in its group
+of four is below the stream's start position, that stream word yields the
+ring word before the last. The writer then writes the last ring word itself,
+from that stream word alone, in the clock that follows, and takes no word
+from the FIFO in that clock. Table 3 gives the words that follow a block end
+until the next block's first word. Only the last of them is written, over
+the block's last ring word.
+
+.. table:: Table 3. Words after a block end, narrowband
+
+   ====================================  =================  ======================================
+   Block end                             Word with the end  Words after it
+   ====================================  =================  ======================================
+   On a stream word                      Full               None
+   Inside the low part of a stream word  Cut                The same word, full, written again
+   At the top of the high part           Full, then tail    The next word, written over the tail
+   Inside the high part                  Cut, then tail     The same word, full, not written, then
+                                                            the next word, written over the tail
+   ====================================  =================  ======================================
 
 2.3 Epochs and residency
 ------------------------
@@ -101,16 +136,17 @@ not step it, so the next stream starts with the same number.
 The writer writes a block only if it has written every earlier block since
 the last restart, or if the block is the first aligned block (a multiple of 4
 in narrowband, any block in wideband) after a restart. A block is complete
-when its last word is written. The window then becomes [max(R, e - (D - 2)),
+when the ring word that holds its last sample is written for the first time,
+from a full or cut stream word or as the tail. The window then becomes [max(R, e - (D - 2)),
 e] for the newest complete block e and the restart epoch R.
 
 The window takes in a block in the clock after the decision on its last word,
 which is one clock before that word is presented to the RAM. A read cannot
 overtake the word, because the write holds the snapshot port in that clock
-and the RAM serves its requests in order. Table 3 lists what happens to the
+and the RAM serves its requests in order. Table 4 lists what happens to the
 window on each cause.
 
-.. table:: Table 3. Window and event rules
+.. table:: Table 4. Window and event rules
 
    ===============================  ===========================  ===================================
    Cause                            Window                       Events
@@ -164,7 +200,9 @@ registers after the RAM and the port is driven from a register. The other
 RAMs of the design, behind ``aq_ram_sp`` with its default ``READ_LATENCY``
 of 1 or behind ``aq_ram_1r1w``, return their data one clock after the read.
 The ``rd_data`` of ``aq_ram_1r1w`` holds the last word read while no read is
-made.
+made. A read and a write of the same address in one clock are not allowed in
+``aq_ram_1r1w``, because the ASAP7 macros promise no result for them. The
+behavioral model returns the old word, and its checker flags the collision.
 
 On ASAP7 the snapshot maps to 20 rows of two 2,048 x 39 macros. In the layout
 of the capture partition (``make pnr``) the read path through a multiplexer
@@ -172,10 +210,10 @@ over all 20 rows took about 1,250 ps, more than the 1,666 ps cycle leaves
 after the macro's clock-to-output time (218 ps) and the later clock of the
 spread macros. The multiplexer is therefore split over the two registers,
 four rows to a group in the first and the five groups in the second, and each
-group has its own copy of the row select. Table 4 gives the stages of a read
+group has its own copy of the row select. Table 5 gives the stages of a read
 granted in clock t.
 
-.. table:: Table 4. Snapshot read stages on ASAP7
+.. table:: Table 5. Snapshot read stages on ASAP7
 
    =====  ========================================================================
    Clock  Stage
@@ -199,9 +237,9 @@ capture.
 2.6 Ports
 ---------
 
-Table 5 lists the ports of ``aq_capture``.
+Table 6 lists the ports of ``aq_capture``.
 
-.. table:: Table 5. Ports of aq_capture
+.. table:: Table 6. Ports of aq_capture
 
    ========  ==========================  =====  ==============================================
    Port      Type                        Width  Function
@@ -307,10 +345,10 @@ Because the magnitude of I + jQ is at most 8 sqrt(2), both sums are exact in
 lane value is the lane value times 2^src_exp. The first radix-5 pass forms a
 5-point DFT of five lane values and turns outputs by twiddles. Its output
 magnitude is therefore at most five times the largest input magnitude, and
-no component exceeds the magnitude. Table 6 gives the constants and the
+no component exceeds the magnitude. Table 7 gives the constants and the
 resulting bound, which must stay below 2^19 - 1 = 524,287.
 
-.. table:: Table 6. Source scaling
+.. table:: Table 7. Source scaling
 
    ==================  ==========================  =======  =========  ===================
    Kind                Largest lane magnitude      src_exp  src_shift  First-pass bound
@@ -327,10 +365,10 @@ The margin of at least 6% covers the rounding inside the first pass.
 3.5 Ports
 ---------
 
-Table 7 lists the ports of ``aq_replica``. The lane interface must be built
+Table 8 lists the ports of ``aq_replica``. The lane interface must be built
 with INDEX_W = $clog2(N/5), which is 10 narrowband and 12 wideband.
 
-.. table:: Table 7. Ports of aq_replica
+.. table:: Table 8. Ports of aq_replica
 
    =======  =========================  =====  ================================================
    Port     Type                       Width  Function
@@ -348,9 +386,9 @@ with INDEX_W = $clog2(N/5), which is 10 narrowband and 12 wideband.
 
 The bound checkers ``aq_capture_chk``, ``aq_replica_chk`` and
 ``aq_replica_fetch_chk`` carry their own ``bind`` statements and are for
-simulation only. Table 8 lists what they check.
+simulation only. Table 9 lists what they check.
 
-.. table:: Table 8. Checker properties
+.. table:: Table 9. Checker properties
 
    ====================  ==============================================================
    Checker               Properties
@@ -358,9 +396,12 @@ simulation only. Table 8 lists what they check.
    aq_capture_chk        Window span at most D - 2, opens on one block, ends step by at
                          most one, idle while stopped. No RAM write into the slot of a
                          pinned block that was resident, once the pin settled, in the
-                         clock the write was decided, and such a block never leaves the
+                         clock the write was decided, but the second write of the
+                         newest block's last word, and such a block never leaves the
                          window except by a restart. A pin on a block not yet captured
-                         allows the writes that complete it. Grant only on request,
+                         allows the writes that complete it. A cut word only in the
+                         narrowband build, and only as a block's last word or the word
+                         before its tail. Grant only on request,
                          always when the port is free, never with a write. Read data
                          exactly ``SNAP_READ_LATENCY`` clocks after a grant and at no
                          other time. Addresses below 40,000. Events one-hot and one
