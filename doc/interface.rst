@@ -70,7 +70,8 @@ manager always drives ID 0, ``size`` 3 (8 bytes), ``burst`` INCR, ``lock``
 ========================
 
 One sample is taken on each rising edge of ``fe_clk`` with ``fe_valid``
-high. In the narrowband build ``fe_data[1]`` is the sign (1 = negative) and
+high. ``fe_clk`` may have any period of at least four ``clk`` periods. In the
+narrowband build ``fe_data[1]`` is the sign (1 = negative) and
 ``fe_data[0]`` the magnitude (1 = 3), so the sample values are -3, -1, +1
 and +3. In the wideband build ``fe_data[3:0]`` is I and ``fe_data[7:4]`` is
 Q, each two's complement from -8 to +7. Unused bits are ignored.
@@ -82,9 +83,10 @@ capture starts or restarts. Every N consecutive samples form one block.
 ============
 
 Registers are 32 bits wide at the byte offsets of Table 3. Every access is a
-full 32-bit word (``wstrb`` is ignored). A read of an unmapped offset returns
-zero with SLVERR, a write to an unmapped offset is ignored with SLVERR, and
-a write to a read-only register is ignored with OKAY.
+full 32-bit word (``wstrb`` is ignored), and address bits [1:0] are ignored.
+A read of an unmapped offset returns zero with SLVERR, a write to an unmapped
+offset is ignored with SLVERR, and a write to a read-only register is ignored
+with OKAY. Every register other than ID and BUILD reads 0 after rst_n.
 
 .. table:: Table 3. Register map
 
@@ -109,9 +111,9 @@ a write to a read-only register is ignored with OKAY.
    0x044   CAP_BLOCKS    RW    [7:0] K, blocks of a one-shot capture, 1 to D - 1
    0x048   NEWEST_EPOCH  RO    Epoch of the newest complete block
    0x04C   OLDEST_EPOCH  RO    Epoch of the oldest resident block
-   0x050   ABORT         WO    Any write requests an abort
+   0x050   ABORT         WO    Any write requests an abort, reads 0
    0x054   ABORT_SEQ     RO    Sequence number captured by the last accepted abort
-   0x058   JOB_SEQ       RO    Sequence number of the job being searched
+   0x058   JOB_SEQ       RO    Sequence number of the last job taken
    ======  ============  ====  ===========================================================
 
 Table 4 lists the bits of IRQ_STATUS and IRQ_ENABLE. A status bit is set by
@@ -137,16 +139,20 @@ fall in the same clock the bit stays set.
 
 DESC_BASE, DESC_SIZE, RES_BASE and RES_SIZE can be written only while
 CTRL.ENABLE is 0 and STATUS.BUSY is 0. Writes at other times are ignored
-with OKAY. Ring indexes run from 0 to size - 1 and wrap to 0.
+with OKAY. BUSY is high while a descriptor is being fetched or a fetched
+descriptor's record has not yet been written. Ring indexes run from 0 to
+size - 1 and wrap to 0. Writing a ring's base or size keeps its indexes, so a
+new size must be larger than both.
 
 5. Descriptors and chip sequences
 =================================
 
 A descriptor is 32 bytes, four little-endian 64-bit words, at
 DESC_BASE + 32 x index. The engine fetches descriptors while DESC_CONS
-differs from DESC_PROD and CTRL.ENABLE is 1. DESC_CONS advances as soon as a
-descriptor has been read, so the host can reuse the entry from then on. Table
-5 gives the layout.
+differs from DESC_PROD and CTRL.ENABLE is 1. Clearing ENABLE starts no further
+fetch, and descriptors already fetched or being fetched still run. DESC_CONS
+advances as soon as a descriptor has been read, so the host can reuse the
+entry from then on. Table 5 gives the layout.
 
 .. table:: Table 5. Descriptor layout
 
@@ -260,6 +266,7 @@ descriptor, whatever its outcome.
 Table 7 lists the status codes. Only an OK record carries search results.
 Every other record has zero in PEAK, PEAK_INDEX, PEAK_CELL, EXP, SECOND,
 SECOND_INDEX and FLOOR, and FLAGS zero except SATURATED where Table 7 says.
+A DESC_ERROR record also has TAG and START_EPOCH zero.
 
 .. table:: Table 7. Status codes
 
@@ -280,9 +287,10 @@ whose own transform clipped. A saturated value is never reported without it.
 
 Every job yields exactly one record, in submission order, whatever its
 outcome. When a record write gets SLVERR or DECERR, RES_PROD does not advance,
-STATUS.HALTED and IRQ_STATUS.ERROR are set and the engine stops. Writing
-CTRL.RESUME writes the same record again to the same entry and the engine
-continues, so no record is lost or duplicated.
+and STATUS.HALTED and IRQ_STATUS.ERROR are set. While HALTED no record is
+written, and descriptors are still fetched and jobs searched until their
+records wait. Writing CTRL.RESUME writes the same record again to the same
+entry and record writing continues, so no record is lost or duplicated.
 
 8. Capture and the snapshot
 ===========================
@@ -295,8 +303,9 @@ the same write. Continuous capture runs until stopped. One-shot capture takes
 K blocks and then stops with CAPTURE_DONE, K being the value of CAP_BLOCKS at
 the START write. The blocks are counted from the last start or restart
 (section 8.4), so the window then holds the K blocks. Writing MODE 0 (stop)
-stops capture at once, and the partial block is dropped.
-STATUS.CAPTURE_RUNNING is high from the START write until capture stops.
+stops capture at once, and the partial block is dropped. A write of MODE 1
+or 2 without START changes only the MODE read back. STATUS.CAPTURE_RUNNING
+is high from the START write until capture stops.
 
 CAP_BLOCKS holds any value from 0 to 255 in both builds. A one-shot START with
 K = 0 clears the window like any START, leaves capture stopped and sets
@@ -321,7 +330,8 @@ is the restart epoch.
 Epoch e is resident when it is complete, not older than the restart epoch,
 and one of the D - 1 newest complete blocks. OLDEST_EPOCH and NEWEST_EPOCH
 give this window, and STATUS.EPOCH_VALID says whether it holds any block.
-The block after the newest is never resident, because the writer is already
+NEWEST_EPOCH and OLDEST_EPOCH have no meaning while EPOCH_VALID is 0. The
+block after the newest is never resident, because the writer is already
 overwriting its slot.
 
 Residency is checked when a job starts. Epoch e is in the future when e is
@@ -367,7 +377,10 @@ A write to ABORT captures the sequence number of the job being searched, into
 ABORT_SEQ. That job stops at its next transform boundary and writes an ABORTED
 record. An abort written while no job is searching, or after the last
 correlation transform of the job has started, is dropped and sets
-ABORT_DROPPED. An abort never affects a queued job.
+ABORT_DROPPED. An abort never affects a queued job. The engine takes the next
+job once the record of the job before has gone to the record writer, so a
+job can be searched, and aborted, while an earlier record waits for ring
+space or RESUME.
 
 The write response of ABORT comes two clocks later than that of other
 registers, once ABORT_SEQ or the ABORT_DROPPED bit of IRQ_STATUS holds the
@@ -385,15 +398,15 @@ manager reset with it, and no transaction is left half done. Capture stays
 stopped until the host starts it again.
 
 A fe_rst_n reset alone drops the partial block and resets both sides of the
-sample FIFO, so no stale word crosses. If capture was running, it restarts
-after the reset ends and CAPTURE_GAP is set. The restart epoch is the epoch of
-the dropped partial block when that epoch is aligned, and the next aligned
-epoch otherwise. The first sample taken after the reset is the one at the
-eighth rising edge of fe_clk, counting the first edge that samples fe_rst_n
-high as edge 1, and the samples at the seven edges before it are dropped. This
-holds when the fe_clk period is at least four clk periods. The clk
-domain, the registers and a running job are otherwise unaffected, except as
-section 8 describes.
+sample FIFO, so no stale word crosses. If capture was running, CAPTURE_GAP is
+set, and the window cleared, once the reset reaches the clk domain, which can
+be before fe_rst_n rises. Capture then restarts after the reset ends. The
+restart epoch is the epoch of the dropped partial block when that epoch is
+aligned, and the next aligned epoch otherwise. The first sample taken after
+the reset is the one at the eighth rising edge of fe_clk, counting the first
+edge that samples fe_rst_n high as edge 1, and the samples at the seven edges
+before it are dropped. The clk domain, the registers and a running job are
+otherwise unaffected, except as section 8 describes.
 
 11. Requests that meet
 ======================
@@ -422,7 +435,8 @@ Table 8 gives the outcome where two requests meet on one resource.
 
 The manager uses one ID, bursts of at most 16 beats of 8 bytes that never
 cross a 4 KB boundary, and up to four outstanding reads. Descriptors are
-read in one four-beat burst each, and up to two are fetched ahead of the job
-being searched. Chips are fetched into a buffer of two codes, so the next
-job's chips are fetched while the current job runs, and a buffer is refilled
-only after its job's code transform has read it. Writes carry all strobes.
+read in one four-beat burst each. Up to two fetched descriptors wait behind
+the job that the engine holds. Chips are fetched into a buffer of two codes,
+so the next job's chips are fetched while the current job runs, and a buffer
+is refilled only after its job's code transform has read it. Writes carry all
+strobes.
