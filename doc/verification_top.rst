@@ -46,8 +46,8 @@ The engine clock runs at 600 MHz. The front-end clock runs at 5 MHz
 1.3 engine clocks per sample elsewhere, which shortens capture by a factor of
 92 (narrowband) or 23 (wideband) without changing what the engine sees per
 sample. Where capture must run while a job searches, the front end leaves 9
-of 10 ``fe_clk`` cycles idle. The tests of section 6.2 also run it at 4.5
-and 8 engine clocks per sample.
+of 10 ``fe_clk`` cycles idle. The tests of section 6.2 run it at 4.5 or 8
+engine clocks per sample, or at 5 MHz.
 Every build is compiled once with ``--assert``, ``--x-assign unique`` and
 ``--x-initial unique``, and every run starts from ``+verilator+rand+reset+2``
 with a fixed seed.
@@ -816,24 +816,25 @@ limit, and prints the worst upper bound as ``block_complete_delay_worst``.
 The snapshot words of a stream start at its restart epoch, so a narrowband
 block ends 8, 16, 24 or 0 samples into a word as its epoch is 4k, 4k + 1,
 4k + 2 or 4k + 3. ``capture_end_one_shot`` runs the front end at 4.5 clk
-periods. It first takes a one-shot of one block from epoch 0 with ``fe_valid``
-low after it, then a job on that block and a stop write, so a block that
-never completes ends its job with DATA_UNAVAILABLE. rst_n then returns the
-epoch counter to 0, and one-shots of 3, 1, 2 and 4 blocks start at epochs 0,
-3, 5 and 10, one in each quarter of the aligned group, so that their last
-blocks end at every position in a word. ``capture_end_continuous`` runs the
-front end at 1.3 clk periods and opens streams at epochs 0, 6, 12 and 13,
-with ``fe_valid`` low for 600 clocks after every block or with blocks back to
-back. Its jobs on epochs 9, 10 and 11 take blocks whose first word also holds
-the end of the block before, captured with ``fe_valid`` low at every block end
-and idle cycles inside the plays. A last stream of one block from epoch 19
-is stopped 2,000 clocks after its last sample, and a job on the block must be
-OK. The streams and one-shots between the first and the last end with a
-third of a block more, which a stopped capture drops. A design that needs
-later samples to complete a block then fails the timing of that stream only,
-and its epoch counter keeps to the specification for the streams after it.
-``wb_capture_end`` runs a one-shot of one block and a stream stopped after
-one block in the wideband build, whose blocks end on a word.
+periods. It first takes a one-shot of one block from epoch 0 with
+``fe_valid`` low after it, then a job on that block and a stop write, so a
+block that never completes ends its job with DATA_UNAVAILABLE. rst_n then
+returns the epoch counter to 0, and one-shots of 3, 1, 2 and 4 blocks start
+at epochs 0, 3, 5 and 10, one in each quarter of the aligned group, so that
+their last blocks end at every position in a word.
+``capture_end_continuous``, at the same rate, opens streams at epochs 0, 6,
+12 and 13, with ``fe_valid`` low for 600 clocks after every block or with
+blocks back to back. Its jobs on epochs 9, 10 and 11 take blocks whose first
+word also holds the end of the block before, captured with ``fe_valid`` low
+at every block end and idle cycles inside the plays. A last stream of one
+block from epoch 19 is stopped 2,000 clocks after its last sample, and a job
+on the block must be OK. The streams and one-shots between the first and the
+last end with a third of a block more, which a stopped capture drops. A
+design that needs later samples to complete a block then fails the timing of
+that stream only, and its epoch counter keeps to the specification for the
+streams after it. ``wb_capture_end`` runs a one-shot of one block and a
+stream stopped after one block in the wideband build, whose blocks end on a
+word.
 
 The START tests write the one-shot START of one block with the timed write
 while samples flow at every ``fe_clk`` edge, and take sample 0 from the
@@ -853,6 +854,24 @@ testbench lets a START wait 64 ``fe_clk`` periods, past the end of any
 front-end reset, and each test prints the wait as ``start_accept``. A read
 of STATUS starts 4 clocks after the START is presented, and when the START
 waits longer the read must be answered before it is accepted.
+
+On the present RTL every block of ``capture_end_one_shot``,
+``capture_end_continuous`` and ``wb_capture_end`` is shown 6 to 12 clk after
+the ``fe_clk`` edge of its last sample, against a limit of 21 clk at 4.5 clk
+periods, and a one-shot shows CAPTURE_RUNNING low at most 13 clk after it. A
+START written 7 or 8 clk after rst_n rises is accepted 6.9 ``fe_clk`` periods
+after rst_n at 5 MHz (834 clk) and 7.0 periods at 8 clk periods (56 clk) in
+both builds, and the STATUS read beside it is answered first. A START written
+into a front-end reset is accepted 32 clk (4.0 ``fe_clk`` periods) after the
+front end raises ``fe_rst_n``, between edges 4 and 5 of the reset.
+``capture_start_fe_reset`` fails there, because the stream opens at edge 8,
+the first sample taken after a front-end reset (interface specification,
+section 10), while the third edge after the accepting clock is edge 7. These
+figures come from the entries ``top_capture_end_one_shot``,
+``top_capture_end_continuous``, ``top_wb_capture_end``,
+``top_capture_start_reset``, ``top_capture_start_reset_fast``,
+``top_wb_capture_start_reset`` and ``top_capture_start_fe_reset`` of
+``make ci``, run on their own.
 
 7. RTL cover points
 ===================
@@ -1371,23 +1390,10 @@ reason. Table 19 gives the list.
    ``top_wb_sweep``                  ``make long``  Applies the 99 % agreement target to the first 40 wideband
                                                     trials alone, where it allows no miss, and misses the
                                                     near-tie of PRN 46 of snapshot 2000 (section 9)
-   ``top_capture_end_one_shot``      ``make ci``    A narrowband block completes only when later samples arrive,
-                                                    unless its stream started at an aligned epoch and its last
-                                                    sample ends a snapshot word, so a one-shot ending otherwise
-                                                    stays running without CAPTURE_DONE and its job ends
-                                                    DATA_UNAVAILABLE
-   ``top_capture_end_continuous``    ``make ci``    As top_capture_end_one_shot in continuous capture, where
-                                                    such a block is lost when capture stops after it
-   ``top_capture_start_reset``       ``make ci``    A START accepted soon after rst_n opens the stream 6 samples
-                                                    after sample 0, so the record's PEAK_INDEX is 6 below the
-                                                    model's
-   ``top_capture_start_reset_fast``  ``make ci``    As top_capture_start_reset, with the stream opened 4 samples
-                                                    late
-   ``top_wb_capture_start_reset``    ``make ci``    As top_capture_start_reset, with the stream opened 4 samples
-                                                    late
-   ``top_capture_start_fe_reset``    ``make ci``    A START is accepted while fe_rst_n is low, and the stream
-                                                    opens at the first sample taken after the reset instead of
-                                                    sample 0
+   ``top_capture_start_fe_reset``    ``make ci``    A START written into a front-end reset is accepted between
+                                                    edges 4 and 5 of the reset, and the stream opens at edge 8,
+                                                    the first sample taken after a front-end reset, one sample
+                                                    after sample 0 of the START at edge 7
    ================================  =============  ============================================================
 
 No data transform of ``clip_reuse`` clips, so the test cannot show that a
@@ -1417,6 +1423,11 @@ leaves a choice. They are avoided by the stimulus where possible.
 * The epoch numbering after a front-end reset is not fixed to a sample. The
   tests restart there only at an aligned epoch with no partial block, or use
   periodic streams. After a START it is fixed by sample 0 (section 6.2).
+* A START accepted before edge 5 of a front-end reset, counting the edge that
+  samples ``fe_rst_n`` high as edge 1, names as sample 0 a sample at an edge
+  that section 10 of the interface specification drops. The test
+  ``capture_start_fe_reset`` holds the design to the START rule and fails on
+  the present RTL (section 6.2).
 * A one-shot started at an unaligned epoch counts its K blocks from the
   restart epoch, so that the window then holds the K blocks, as section 8.1
   of the interface specification says. ``capture_end_one_shot`` takes this

@@ -14,7 +14,7 @@ FE_OVERFLOW_HALF_PS = 25
 # fe_clk cycles (one word every 96 clk cycles), so only the burst overflows
 OVERFLOW_SLOW_GAP = 990
 
-# Front-end clock of the one-shot block end test, 4.5 clk periods
+# Front-end clock of the block end tests, 4.5 clk periods
 FE_BLOCK_END_HALF_PS = 3750
 
 # A block is complete, and EPOCH_VALID and NEWEST_EPOCH show it, within two
@@ -506,7 +506,7 @@ def test_capture_end_continuous(base, ctx, wideband=False):
     scenario = base.scenario
     name = "wb_capture_end" if wideband else "capture_end_continuous"
     outcome = base.Outcome(name)
-    case = base.new_case(ctx, name, wideband)
+    case = base.new_case(ctx, name, wideband, fe_half_ps=FE_BLOCK_END_HALF_PS)
     host = case.host
     build = case.build
     n = build.points
