@@ -265,8 +265,8 @@ its own copy and took 2,107 s of wall time with two jobs.
    9   Sequencer  control   stuck_at_zero           aq_seq_loop.sv:248                   back_to_back    schema  killed
    10  Sequencer  control   stuck_at_zero           aq_seq_slots.sv:224                  disparate       schema  killed
    12  Sequencer  datapath  stuck_at_zero           aq_seq_job.sv:497                    seq_saturated   own     killed
-   13  Host       control   invert_condition        aq_host_regs.sv:174                  reset_engine    schema  killed
-   14  Host       control   stuck_at_zero           aq_host_regs.sv:241                  registers       schema  killed
+   13  Host       control   invert_condition        aq_host_regs.sv:177                  reset_engine    schema  killed
+   14  Host       control   stuck_at_zero           aq_host_regs.sv:244                  registers       schema  killed
    15  Host       control   flip_constant           aq_host_fetch.sv:274                 fetch_chip      own     killed
    16  Host       datapath  stuck_at_zero           aq_host.sv:141                       zero_power      schema  killed
    17  Capture    control   flip_constant           aq_capture_writer.sv:420             reset_frontend  schema  killed
@@ -430,6 +430,8 @@ statement's text, and the old text sits on the new line.
    18   Line        379           419            As row 17
    19   Line        57            95             As row 17
    20   Line        225           235            As row 17
+   13   Line        174           177            Reads wait on an offered write
+   14   Line        241           244            As row 13
    31   File, unit  41            153            The store's products are formed in the
                                                  shared multiplier, so the row moved from
                                                  ``aq_store_mult.sv`` (store) to the

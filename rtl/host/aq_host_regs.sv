@@ -100,6 +100,7 @@ module aq_host_regs
   logic          [       SEQ_W-1:0] abort_seq_reg;
   logic                             abort_wait;
 
+  logic                             write_offered;
   logic                             write_fire;
   logic                             start_held;
   logic                             read_fire;
@@ -121,8 +122,8 @@ module aq_host_regs
   // ---------------------------------------------------------------------------
   // Handshakes
   // ---------------------------------------------------------------------------
-  // A write needs AW and W together. A read waits for a write of the same
-  // clock, so the read returns the written value.
+  // A write needs AW and W together. A read waits for a write offered in
+  // the same clock, so the read returns the written value.
   //
   // An ABORT write is answered only when the sequencer has taken or dropped
   // the abort, and no other access is accepted in between, so that a read of
@@ -130,10 +131,12 @@ module aq_host_regs
   //
   // A capture START waits while the sample FIFO is in reset, because the
   // front end could not open the stream at the sample that the START names.
+  // Reads wait on the offered write rather than on its acceptance, which
+  // keeps the address decode of the hold off the path to arready.
+  assign write_offered = active && s_axil_awvalid && s_axil_wvalid && !s_axil_bvalid && !abort_wait;
   assign start_held = write_addr == REG_CAP_CTRL && s_axil_wdata[4] && !cap.start_ready;
-  assign write_fire = active && s_axil_awvalid && s_axil_wvalid && !s_axil_bvalid && !abort_wait &&
-      !start_held;
-  assign read_fire = active && s_axil_arvalid && !s_axil_rvalid && !write_fire && !abort_wait;
+  assign write_fire = write_offered && !start_held;
+  assign read_fire = active && s_axil_arvalid && !s_axil_rvalid && !write_offered && !abort_wait;
   assign s_axil_awready = write_fire;
   assign s_axil_wready = write_fire;
   assign s_axil_arready = read_fire;
