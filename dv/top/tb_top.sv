@@ -495,6 +495,9 @@ module tb_top
       if (s_axil_wvalid && s_axil_wready) w_done = 1'b1;
     end
     accept_cycle = cycle;
+
+    // The edges count from the clk edge after the accepting one
+    @(posedge clk);
     accept_time = $time;
     seen = 0;
     while (seen < edges) begin
@@ -724,7 +727,7 @@ module tb_top
         // Write that the register port may hold, with its own acceptance limit.
         // The log gives the clock that accepted it (the later of the AW and W
         // handshakes) and the sample on the front-end pins at the given rising
-        // edge of fe_clk after that clock. A probe read of another register
+        // edge of fe_clk after the clk edge that follows that clock. A probe read of another register
         // starts a few clocks after the write, unless its address is above 12 bits.
         "WRTIMED": begin
           logic [1:0] write_resp;

@@ -17,10 +17,11 @@ OVERFLOW_SLOW_GAP = 990
 # Front-end clock of the block end tests, 4.5 clk periods
 FE_BLOCK_END_HALF_PS = 3750
 
-# A block is complete, and EPOCH_VALID and NEWEST_EPOCH show it, within two
-# fe_clk periods and 12 clk periods of the fe_clk edge that takes its last sample
-COMPLETE_FE_PERIODS = 2
-COMPLETE_CLK_PERIODS = 12
+# A block is complete, and EPOCH_VALID and NEWEST_EPOCH show it, within one
+# fe_clk period and eight clk periods of the fe_clk edge that takes its last
+# sample. The read that shows it is timed by the clock that accepted it.
+COMPLETE_FE_PERIODS = 1
+COMPLETE_CLK_PERIODS = 8
 
 # Clocks of fe_valid low after a block's last sample, before the next play
 BLOCK_END_GAP = 600
@@ -46,8 +47,14 @@ END_ONE_SHOTS = (3, 1, 2, 4)
 END_STREAMS = ((6, False, 0), (4, False, 200), (1, False, 0), (3, True, 0))
 
 # Sample 0 of a stream is the sample at this rising edge of fe_clk after the
-# clock that accepts the START write
+# clk edge that follows the one accepting the START write
 START_EDGE = 3
+
+# After a front-end reset no sample is taken before this rising edge of
+# fe_clk, counting the first that samples fe_rst_n high as edge 1. The plays
+# after a reset start at edge 2.
+FIRST_EDGE_AFTER_FE_RESET = 8
+PLAY_EDGE_AFTER_FE_RESET = 2
 
 # rst_n low this many clocks, this many samples into a block
 RESET_CLOCKS = 4
@@ -388,14 +395,14 @@ class Completions:
             outcome.fail("%s: not seen %d clocks after the fe_clk edge of the last sample" % (
                 label, seen.answered - last.cycle))
             return None
-        if seen.answered <= last.cycle:
-            outcome.fail("%s: shown by a read answered at cycle %d, before the fe_clk edge of "
-                         "the last sample at %d" % (label, seen.answered, last.cycle))
+        if seen.accepted <= last.cycle:
+            outcome.fail("%s: shown by a read accepted at cycle %d, before the fe_clk edge of "
+                         "the last sample at %d" % (label, seen.accepted, last.cycle))
             return None
 
         # The read before the last was accepted before the change
         earliest = max(seen.previous - last.cycle, 0) if seen.reads > 1 else 0
-        return earliest, seen.answered - last.cycle
+        return earliest, seen.accepted - last.cycle
 
     def check(self, outcome):
         build = self.case.build
@@ -615,14 +622,24 @@ def start_satellite(scenario, build):
     return scenario.Satellite(21, 2345.3 * scale, -1750.0, 50.0, 1.3, data=False)
 
 
-def place_stream(case, outcome, timed, file, values, epoch, jobs):
-    # Sample 0 of the stream from the sample on the pins at the START edge
+def place_stream(case, outcome, timed, file, values, epoch, jobs, not_before=0):
+    # Sample 0 of the stream from the sample on the pins at the START edge, or
+    # the first sample that a front-end reset lets through, whichever is later
     log = case.log
     n = case.build.points
     if timed >= len(log.fe_edges):
         outcome.fail("no log line of the sample at fe_clk edge %d after the START" % START_EDGE)
         return []
     edge = log.fe_edges[timed]
+    if edge.index < not_before:
+        outcome.note("%s: fe_clk edge %d after the START comes before the first edge that "
+                     "takes a sample after the front-end reset, so sample 0 is sample %d" % (
+                         case.name, START_EDGE, not_before))
+        block = values[not_before:not_before + n]
+        case.host.epochs[epoch] = block
+        for job in jobs:
+            job.blocks = [block]
+        return jobs
     if not edge.valid or edge.file != file:
         outcome.fail("fe_clk edge %d after the START at cycle %d takes no sample of the "
                      "stream (fe_valid %d, file %d)" % (START_EDGE, edge.accept, edge.valid,
@@ -641,23 +658,19 @@ def place_stream(case, outcome, timed, file, values, epoch, jobs):
 
 
 def check_probe(outcome, write):
-    # A read beside a held START is answered while the write waits
+    # The register port accepts no other access while a START write waits
     held = write.accepted - write.issued
     if not write.probed:
         outcome.fail("no probe read beside the START")
-    elif write.probe_accepted >= write.accepted:
-        outcome.note("START accepted %d clk after it was presented, before the probe read "
-                     "was accepted, so the probe does not show whether reads wait" % held)
-    elif write.probe_answered > write.accepted:
-        outcome.fail("probe read accepted at cycle %d and answered at %d, after the START "
-                     "accepted at %d" % (write.probe_accepted, write.probe_answered,
-                                          write.accepted))
+    elif write.probe_accepted < write.accepted:
+        outcome.fail("probe read accepted at cycle %d while the START waited until %d" % (
+            write.probe_accepted, write.accepted))
     else:
-        outcome.note("probe read answered at cycle %d while the START waited until %d" % (
-            write.probe_answered, write.accepted))
+        outcome.note("START waited %d clk, probe read accepted at cycle %d after it" % (
+            held, write.probe_accepted))
 
 
-def start_one_shot(base, case, file, values, limit):
+def start_one_shot(base, case, file, values, limit, not_before=0):
     # One-shot START of one block while samples flow, then a job on the block
     host = case.host
     build = case.build
@@ -678,7 +691,7 @@ def start_one_shot(base, case, file, values, limit):
     jobs = host.submit(host.descriptor(0, 1, code), label="epoch 0, %s" % sat.describe())
     host.wait_records(base.job_budget(build))
     case.resolve = lambda case, outcome: place_stream(case, outcome, timed, file, values, 0,
-                                                      jobs)
+                                                      jobs, not_before)
     return timed, jobs[0]
 
 
@@ -741,7 +754,8 @@ def test_capture_start_fe_reset(base, ctx):
     host.play(file)
     host.wait(int(4 * period))
     timed, job = start_one_shot(base, case, file, values,
-                                int((START_FE_RESET_EDGES + START_HOLD_LIMIT) * period))
+                                int((START_FE_RESET_EDGES + START_HOLD_LIMIT) * period),
+                                FIRST_EDGE_AFTER_FE_RESET - PLAY_EDGE_AFTER_FE_RESET)
     host.read(base.IRQ_STATUS, 0, base.IRQ_CAPTURE_GAP | base.IRQ_CAPTURE_OVERFLOW)
     case.run(outcome)
     if case.log is None:

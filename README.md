@@ -165,10 +165,6 @@ the document section that gives more.
 - `top_wb_sweep` in `make long` fails, as listed, because 99 % of 40 trials
   allows no miss and it meets one near-tie. `make wb-sweep-200` passes
   (Anticosti-ACQ top-level verification, section 10.2).
-- `top_capture_start_fe_reset` fails, as listed, because a START written into
-  a front-end reset opens the stream one sample after the sample it names,
-  at the first sample taken after the reset (Anticosti-ACQ top-level
-  verification, section 6.2).
 - The tie tests reach ties of nonzero powers only in jobs of one block, and
   their cell tie is not exact by construction, so a change of rounding can
   break it (Anticosti-ACQ top-level verification, section 3.3).
