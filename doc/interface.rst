@@ -78,6 +78,11 @@ Q, each two's complement from -8 to +7. Unused bits are ignored.
 
 Block boundaries are counted in samples from the first sample taken after
 capture starts or restarts. Every N consecutive samples form one block.
+Sample 0 of a stream is the sample at the third rising edge of ``fe_clk``
+after the rising edge of ``clk`` that follows the one at which the register
+port accepts the START write (the later of its AW and W handshakes). When that
+edge comes before the first edge that takes a sample after a front-end reset
+(section 10), sample 0 is the sample at that first edge.
 
 4. Registers
 ============
@@ -299,9 +304,14 @@ entry and record writing continues, so no record is lost or duplicated.
 -----------------
 
 Writing CAP_CTRL with START set starts capture in the mode given by MODE in
-the same write. Continuous capture runs until stopped. One-shot capture takes
-K blocks and then stops with CAPTURE_DONE, K being the value of CAP_BLOCKS at
-the START write. The blocks are counted from the last start or restart
+the same write. The register port holds such a write, and accepts no other
+access, while the ``clk`` side of the sample FIFO is in reset. After rst_n
+alone this lasts until the FIFO's reset handshake ends, at most eight
+``fe_clk`` periods after rst_n rises. After a front-end reset it lasts while
+fe_rst_n is low and at most six ``fe_clk`` periods after it rises.
+Continuous capture runs until stopped. One-shot capture takes K blocks and
+then stops with CAPTURE_DONE, K being the value of CAP_BLOCKS at the START
+write. The blocks are counted from the last start or restart
 (section 8.4), so the window then holds the K blocks. Writing MODE 0 (stop)
 stops capture at once, and the partial block is dropped. A write of MODE 1
 or 2 without START changes only the MODE read back. STATUS.CAPTURE_RUNNING
@@ -321,7 +331,10 @@ counts every block boundary of the sample stream while capture runs, also
 blocks that are not written because of an overrun. The counter holds the epoch
 of the block in progress, and it moves from e to e + 1 at the last sample of
 block e. A stop or a front-end reset leaves it at the epoch of the dropped
-partial block. A block is complete when its last sample is in the snapshot.
+partial block. A block is complete when its last sample is in the snapshot,
+and EPOCH_VALID and NEWEST_EPOCH show it at most one ``fe_clk`` period and
+eight ``clk`` periods after the rising edge of ``fe_clk`` that takes that
+sample, whatever samples follow.
 Capture starts or restarts only at an aligned epoch, a multiple of 4 in the
 narrowband build, because a narrowband block is 156.25 snapshot words and the
 snapshot has no write mask. The first epoch written after a start or restart
