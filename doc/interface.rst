@@ -441,6 +441,10 @@ Table 8 gives the outcome where two requests meet on one resource.
    RES_CONS write while the ring is full       The waiting record is written once space is seen
    Ring base or size write while enabled       Ignored
    Capture START while capture runs            Restart at the next aligned block, earlier epochs dropped
+   Capture START while the sample FIFO is in   The START write and every access after it wait until the
+   reset                                       FIFO's clk side leaves reset (section 8.1)
+   Capture START and the start of a front-end  A front-end reset while capture runs, with CAPTURE_GAP
+   reset                                       (section 10)
    ==========================================  ============================================================
 
 12. AXI4 manager rules
