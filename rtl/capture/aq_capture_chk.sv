@@ -40,12 +40,15 @@ module aq_capture_chk
     input logic                   ram_en,
     input logic                   ram_we,
     input logic [SNAP_ADDR_W-1:0] ram_addr,
+    input logic [ AXI_DATA_W-1:0] ram_wr_data,
 
     // writer decisions
     input logic one_shot,
     input logic writing,
     input logic pause,
     input logic rewrite,
+    input logic complete,
+    input logic live,
     input logic cut_word,
     input logic block_word,
     input logic end_word,
@@ -175,15 +178,19 @@ module aq_capture_chk
   // earlier. The window already holds a block while its last word is on the
   // way to the RAM, and that write must not count as one into a resident block.
   logic [1:0] rewrite_past;
+  logic [1:0] complete_past;
   logic       rewrite_at_write;
+  logic       complete_at_write;
 
   always_ff @(posedge clk) begin
     pin_resident_past <= {pin_resident_past[0], pin_resident};
     rewrite_past      <= {rewrite_past[0], rewrite};
+    complete_past     <= {complete_past[0], complete};
   end
 
   assign pin_resident_at_write = pin_resident_past[1];
   assign rewrite_at_write      = rewrite_past[1];
+  assign complete_at_write     = complete_past[1];
 
   // A block that was resident once the pin settled stays protected for as
   // long as the pin holds, also across a restart that drops it from the window
@@ -203,13 +210,45 @@ module aq_capture_chk
   end
 
   // The last word of the newest block is written again with the next block's
-  // first samples, and keeps the samples of its own block
+  // first samples. rewrite_keeps_block checks that it keeps the samples of
+  // its own block.
   pin_respected :
   assert property (@(posedge clk) disable iff (!rst_n)
     pin_valid && (pin_protected || (int'(pin_age) >= PIN_SETTLE && pin_resident_at_write)) &&
       ram_en && ram_we |->
       32'(ram_addr) < pin_first_word || 32'(ram_addr) > pin_last_word ||
-      (rewrite_at_write && 32'(ram_addr) == pin_last_word));
+      (rewrite_at_write && 32'(ram_addr) == pin_last_word && pin_epoch == newest_epoch));
+
+  // ---------------------------------------------------------------------------
+  // Second write of a block's last word
+  // ---------------------------------------------------------------------------
+  // The write that completes a block is kept, with the bits of the block's own
+  // samples in that word
+  logic [SNAP_ADDR_W-1:0] end_addr;
+  logic [ AXI_DATA_W-1:0] end_data;
+  logic [ AXI_DATA_W-1:0] end_mask;
+  logic                   end_seen;
+  logic [RING_SLOT_W-1:0] newest_slot;
+  logic [           31:0] end_samples;
+
+  assign newest_slot = newest_epoch[RING_SLOT_W-1:0];
+  assign end_samples = ((32'(newest_slot) + 1) * POINTS) % (2 ** WORD_SHIFT);
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      end_seen <= 1'b0;
+    end else if (ram_en && ram_we && complete_at_write) begin
+      end_seen <= 1'b1;
+      end_addr <= ram_addr;
+      end_data <= ram_wr_data;
+      end_mask <= (end_samples == 0) ? '1 : ~('1 << (end_samples * (AXI_DATA_W >> WORD_SHIFT)));
+    end
+  end
+
+  rewrite_keeps_block :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    ram_en && ram_we && rewrite_at_write |->
+      end_seen && ram_addr == end_addr && (ram_wr_data & end_mask) == (end_data & end_mask));
 
   // ---------------------------------------------------------------------------
   // Words cut at a block end
@@ -220,8 +259,13 @@ module aq_capture_chk
   assert property (@(posedge clk) disable iff (!rst_n)
     cut_word && block_word |-> end_word || tail_next);
 
-  cut_word_narrowband_only :
-  assert property (@(posedge clk) disable iff (!rst_n) cut_word |-> !WIDEBAND);
+  cut_word_never_repeats :
+  assert property (@(posedge clk) disable iff (!rst_n) cut_word && live |-> block_word);
+
+  if (WIDEBAND) begin : gen_wideband_cut
+    no_cut_word_in_wideband :
+    assert property (@(posedge clk) disable iff (!rst_n) !cut_word);
+  end
 
   pinned_block_kept :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -381,10 +425,13 @@ bind aq_capture aq_capture_chk #(
     .ram_en         (ram_en),
     .ram_we         (ram_we),
     .ram_addr       (ram_addr),
+    .ram_wr_data    (ram_wr_data),
     .one_shot       (u_writer.one_shot),
     .writing        (u_writer.writing_now),
     .pause          (u_writer.pause_now),
     .rewrite        (u_writer.rewrite_now),
+    .complete       (u_writer.complete_now),
+    .live           (u_writer.live),
     .cut_word       (u_writer.accepted && u_writer.held_partial),
     .block_word     (u_writer.in_block),
     .end_word       (u_writer.end_word),
