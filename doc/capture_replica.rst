@@ -89,8 +89,8 @@ position (e mod D) N + n. Table 2 gives the layout.
 
 In the narrowband build three of every four block boundaries fall inside a
 word. Such a word belongs to the earlier block. It is written when the
-block's last sample is in, with the samples above the block end left over
-from the word before, and that write completes the block. It is written
+block's last sample is in, with zeros above the block end, and that write
+completes the block. It is written
 again once the next block's first samples are in. Writing it overwrites the
 first samples of the next slot, so the block after the newest is never
 resident, and the second write keeps the samples of the earlier block.
@@ -192,7 +192,7 @@ finds its blocks resident keeps them.
 A reader holds ``req`` and ``addr`` until ``gnt``. ``gnt`` is high in the
 same clock as ``req`` unless the writer uses the port in that clock. At the
 front-end rates of the specification the writer takes at most one clock in
-240. ``rvalid`` and ``rdata`` come exactly four clocks after a granted
+240, or two clocks in a row where a narrowband block ends with a tail word. ``rvalid`` and ``rdata`` come exactly four clocks after a granted
 clock, a latency that ``aq_pkg`` gives as ``SNAP_READ_LATENCY``. The request
 is registered before the RAM, and the RAM wrapper ``aq_ram_sp`` is built with
 ``READ_LATENCY`` 3 (``SNAP_RAM_LATENCY``), so the read data pass two
@@ -396,12 +396,15 @@ simulation only. Table 9 lists what they check.
    aq_capture_chk        Window span at most D - 2, opens on one block, ends step by at
                          most one, idle while stopped. No RAM write into the slot of a
                          pinned block that was resident, once the pin settled, in the
-                         clock the write was decided, but the second write of the
-                         newest block's last word, and such a block never leaves the
+                         clock the write was decided, and such a block never leaves the
                          window except by a restart. A pin on a block not yet captured
-                         allows the writes that complete it. A cut word only in the
-                         narrowband build, and only as a block's last word or the word
-                         before its tail. Grant only on request,
+                         allows the writes that complete it. The second write of a
+                         block's last word goes to the word that completed the newest
+                         block and keeps that block's samples, and it is the only write
+                         allowed into a pinned block, when that block is the newest. A
+                         cut word only in the narrowband build, never as a repeat, and
+                         only as a block's last word or the word before its tail. Grant
+                         only on request,
                          always when the port is free, never with a write. Read data
                          exactly ``SNAP_READ_LATENCY`` clocks after a grant and at no
                          other time. Addresses below 40,000. Events one-hot and one

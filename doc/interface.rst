@@ -418,7 +418,9 @@ restart epoch is the epoch of the dropped partial block when that epoch is
 aligned, and the next aligned epoch otherwise. The first sample taken after
 the reset is the one at the eighth rising edge of fe_clk, counting the first
 edge that samples fe_rst_n high as edge 1, and the samples at the seven edges
-before it are dropped. The clk domain, the registers and a running job are
+before it are dropped. A reset sampled at the edge after a block's last
+sample can drop that block too, before it is complete, and the restart then
+keeps its epoch. The clk domain, the registers and a running job are
 otherwise unaffected, except as section 8 describes.
 
 11. Requests that meet

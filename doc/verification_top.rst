@@ -800,11 +800,13 @@ cell and index where the design's own values tie.
 
 Seven tests time two capture rules of the interface specification at the
 ports. A block is complete, and EPOCH_VALID and NEWEST_EPOCH show it, within
-two ``fe_clk`` periods and 12 clk periods of the ``fe_clk`` edge that takes
-its last sample, whatever follows on ``fe_valid``. A stream's sample 0 is the
-sample at the third rising edge of ``fe_clk`` after the clock that accepts
-the START write, and the register port accepts a START only while the sample
-FIFO is out of reset on both sides.
+one ``fe_clk`` period and 8 clk periods of the ``fe_clk`` edge that takes its
+last sample, whatever follows on ``fe_valid``. A stream's sample 0 is the
+sample at the third rising edge of ``fe_clk`` after the ``clk`` edge that
+follows the one accepting the START write, or the first sample taken after a
+front-end reset when that comes later. The register port holds a START, and
+every access after it, while the ``clk`` side of the sample FIFO is in
+reset.
 
 Each block is played on its own, and the fast poll (section 1) reads the
 register that shows it while it plays, STATUS for the first block of a stream
@@ -1175,7 +1177,7 @@ parts and combining check run in ``make nb-sweep-200``, and
    transform_cycles_worst, per kind    every test          At most 6,000 (NB) or 27,500 (WB) clocks
    data_transforms,                    Table 9             Equal to the replay, printed beside it and
    correlation_transforms                                  beside the plan's count
-   block_complete_delay_worst          Section 6.2         At most two fe_clk periods and 12 clk periods
+   block_complete_delay_worst          Section 6.2         At most one fe_clk period and 8 clk periods
                                                            after the fe_clk edge of the last sample
    start_accept                        Section 6.2         None, printed for information
    ==================================  ==================  ===============================================
