@@ -106,6 +106,9 @@ Table 2 groups the line and branch exclusions.
    5       ``align_blocks`` in ``aq_capture_writer``,    Called only with constants, so Verilator
            ``code_chip`` and ``code_words`` in           evaluates them at elaboration
            ``aq_replica``
+   4       ``rows_after`` and ``tree_levels`` in         Only set localparams and the sizes of the
+           ``aq_mul``                                    tree levels, so Verilator evaluates them
+                                                         at elaboration
    2       ``known_offset`` in ``aq_host_regs``          The arm ends in ``return``, and it is
                                                          taken by every mapped register access
                                                          and every unmapped offset of the

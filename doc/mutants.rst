@@ -283,7 +283,7 @@ its own copy and took 2,107 s of wall time with two jobs.
    28  Replica    datapath  flip_constant           aq_replica_carrier.sv:68             basic           schema  killed
    29  Replica    datapath  stuck_at_zero           aq_replica.sv:84                     basic           schema  killed
    30  Store      control   invert_condition        aq_spectrum_store.sv:623             back_to_back    schema  killed
-   31  Common     datapath  stuck_at_zero           aq_mul.sv:153                        basic           schema  killed
+   31  Common     datapath  stuck_at_zero           aq_mul.sv:174                        basic           schema  killed
    ==  =========  ========  ======================  ===================================  ==============  ======  ================
 
 The run took 945 s of wall time with two jobs and 1,836 s of processor
@@ -428,4 +428,6 @@ statement's text, and the old text sits on the new line.
                                                  ``aq_store_mult.sv`` (store) to the
                                                  product register of ``aq_mul.sv``
                                                  (common), which now does its job
+   31   Line        153           174            The shared multiplier's tree is built by
+                                                 generate loops
    ===  ==========  ============  =============  =========================================

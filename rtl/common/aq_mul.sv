@@ -68,52 +68,73 @@ module aq_mul #(
   // A signed b adds -2^(B_W-1) a as the complement of a plus one, and a
   // negated term multiplies the complement of a and adds b once more, since
   // -a b = ~a b + b. The two corrections of a term share one row.
-  row_t tree[LEVELS+1][ROWS];
+  row_t partial[ROWS];
 
-  always_comb begin
+  for (genvar term = 0; term < TERMS; term++) begin : g_term
+    localparam int FIRST_ROW = term * (B_W + 1);
+
     row_t multiplicand;
-    int   row;
 
-    row = 0;
-    for (int term = 0; term < TERMS; term++) begin
-      multiplicand = row_t'($signed(in_a[term]));
-      if (NEGATE[term]) multiplicand = ~multiplicand;
-
-      for (int bit_index = 0; bit_index < B_W - 1; bit_index++) begin
-        tree[0][row] = in_b[term][bit_index] ? multiplicand << bit_index : '0;
-        row++;
-      end
-      tree[0][row] = in_b[term][B_W-1] ? ~multiplicand << (B_W - 1) : '0;
-      row++;
-
-      if (NEGATE[term]) begin
-        tree[0][row] = row_t'(in_b[term][B_W-2:0]);
-      end else begin
-        tree[0][row] = row_t'(in_b[term][B_W-1]) << (B_W - 1);
-      end
-      row++;
+    if (NEGATE[term]) begin : g_negated
+      assign multiplicand = ~row_t'($signed(in_a[term]));
+    end else begin : g_plain
+      assign multiplicand = row_t'($signed(in_a[term]));
     end
 
-    if (ROUND_ROWS > 0) begin
-      tree[0][ROWS-1] = row_t'(1) << (DROP_W - 1);
+    for (genvar bit_index = 0; bit_index < B_W - 1; bit_index++) begin : g_bit
+      row_t mask;
+
+      assign mask = {SUM_W{in_b[term][bit_index]}};
+      assign partial[FIRST_ROW+bit_index] = (multiplicand & mask) << bit_index;
     end
 
-    // Carry-save tree
-    for (int level = 0; level < LEVELS; level++) begin
-      for (int index = 0; index < ROWS; index++) begin
-        tree[level+1][index] = '0;
+    row_t sign_mask;
+
+    assign sign_mask = {SUM_W{in_b[term][B_W-1]}};
+    assign partial[FIRST_ROW+B_W-1] = (~multiplicand & sign_mask) << (B_W - 1);
+
+    if (NEGATE[term]) begin : g_negated_correction
+      assign partial[FIRST_ROW+B_W] = row_t'(in_b[term][B_W-2:0]);
+    end else begin : g_sign_correction
+      assign partial[FIRST_ROW+B_W] = row_t'(in_b[term][B_W-1]) << (B_W - 1);
+    end
+  end
+
+  if (ROUND_ROWS > 0) begin : g_round
+    assign partial[ROWS-1] = row_t'(1) << (DROP_W - 1);
+  end
+
+  // ---------------------------------------------------------------------------
+  // Carry-save tree
+  // ---------------------------------------------------------------------------
+  // Keep a generate block with its own rows for each level, and masks rather
+  // than conditionals in the rows. Verilator takes one array for the whole
+  // tree as circular logic, and runs a loop or a conditional, with its
+  // coverage point, on every evaluation.
+  for (genvar level = 0; level <= LEVELS; level++) begin : g_level
+    row_t row[rows_after(level)];
+
+    if (level == 0) begin : g_partial
+      assign row = partial;
+    end else begin : g_adder
+      localparam int ABOVE = rows_after(level - 1);
+      localparam int GROUPS = ABOVE / 3;
+
+      for (genvar group = 0; group < GROUPS; group++) begin : g_group
+        row_t first;
+        row_t second;
+        row_t third;
+
+        assign first = g_level[level-1].row[3*group];
+        assign second = g_level[level-1].row[3*group+1];
+        assign third = g_level[level-1].row[3*group+2];
+
+        assign row[2*group] = first ^ second ^ third;
+        assign row[2*group+1] = ((first & second) | (first & third) | (second & third)) << 1;
       end
 
-      for (int group = 0; group < rows_after(level) / 3; group++) begin
-        tree[level+1][2*group] = tree[level][3*group] ^ tree[level][3*group+1] ^
-            tree[level][3*group+2];
-        tree[level+1][2*group+1] = ((tree[level][3*group] & tree[level][3*group+1]) |
-                                    (tree[level][3*group] & tree[level][3*group+2]) |
-                                    (tree[level][3*group+1] & tree[level][3*group+2])) << 1;
-      end
-
-      for (int rest = 0; rest < rows_after(level) % 3; rest++) begin
-        tree[level+1][2*(rows_after(level)/3)+rest] = tree[level][3*(rows_after(level)/3)+rest];
+      for (genvar rest = 0; rest < ABOVE % 3; rest++) begin : g_rest
+        assign row[2*GROUPS+rest] = g_level[level-1].row[3*GROUPS+rest];
       end
     end
   end
@@ -129,8 +150,8 @@ module aq_mul #(
   logic              bypass_s1;
   logic [ OUT_W-1:0] bypass_value_s1;
 
-  assign sum_row   = tree[LEVELS][0];
-  assign carry_row = tree[LEVELS][1];
+  assign sum_row   = g_level[LEVELS].row[0];
+  assign carry_row = g_level[LEVELS].row[1];
 
   // Bits below DROP_W only feed the carry, so they are not kept
   always_ff @(posedge clk) begin
