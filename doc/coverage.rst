@@ -103,9 +103,8 @@ Table 2 groups the line and branch exclusions.
            ``aq_host_fetch``, ``aq_host_record``,        and the register is reset
            ``aq_seq_job``, ``aq_seq_loop``,
            ``aq_seq_slots`` and ``aq_xf_sequencer``
-   5       ``align_blocks`` in ``aq_capture_writer``,    Called only with constants, so Verilator
-           ``code_chip`` and ``code_words`` in           evaluates them at elaboration
-           ``aq_replica``
+   3       ``code_chip`` and ``code_words`` in           Called only with constants, so Verilator
+           ``aq_replica``                                evaluates them at elaboration
    4       ``rows_after`` and ``tree_levels`` in         Only set localparams and the sizes of the
            ``aq_mul``                                    tree levels, so Verilator evaluates them
                                                          at elaboration
