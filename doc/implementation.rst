@@ -62,49 +62,52 @@ synthesis. Slack before placement is reported and does not fail the run.
 in ``SYN_PARAMS`` in the same way.
 
 Table 2 gives the figures of ``make synth`` and ``make synth SYN_BUILD=wb`` on
-the full-size designs of the present RTL, before placement and with ideal
-clocks. Paths from the reset ports are left out of the setup figures, because
-placement buffers the reset nets.
+the full-size designs, before placement and with ideal clocks. Both runs are
+of the RTL with the repaired capture and the START hold of the register port
+(commit ``20bd3b5``), before the generate-loop form of ``aq_mul``, which is
+proved equivalent for every parameter set of both builds (section 5) but has
+not been synthesized in ``aq_top``. Paths from the reset ports are left out
+of the setup figures, because placement buffers the reset nets.
 
 .. table:: Table 2. Synthesis of aq_top
 
    ============================================  ==============================  ======================================  ==================
    Figure                                        Narrowband, ``make synth``      Wideband, ``make synth SYN_BUILD=wb``   Target
    ============================================  ==============================  ======================================  ==================
-   Standard cells                                373,445                         383,960                                 None
+   Standard cells                                374,530                         384,461                                 None
    Macros                                        405 (85 fakeram7_2048x39, 320   413 (90 fakeram7_2048x39, 323           None
                                                  fakeregfile_128x64)             fakeregfile_128x64)
-   Area                                          428,005 um2 (macros 377,780     447,159 um2 (macros 395,557 um2)        None
+   Area                                          428,139 um2 (macros 377,780     447,190 um2 (macros 395,557 um2)        None
                                                  um2)
-   Worst setup slack at 600 MHz                  +103.6 ps                       +111.4 ps                               0 ps or better
-   Setup TNS                                     0 ps, no failing endpoint       0 ps, no failing endpoint               0 ps
+   Worst setup slack at 600 MHz                  +17.9 ps                        -29.2 ps                                0 ps or better
+   Setup TNS                                     0 ps, no failing endpoint       -29.2 ps, one failing endpoint          0 ps
    Worst hold slack, fast corner, ideal clocks   -6.8 ps                         -6.8 ps                                 Repaired in layout
-   Synthesis run time and peak memory            37 min, 2.1 GB                  42 min, 2.3 GB                          None
-   Clock periods, defaults of the command        clk 1,666 ps, fe_clk            clk 1,666 ps, fe_clk 50,000 ps          Those of section 1
+   Synthesis run time and peak memory            53 min, 2.1 GB                  36 min, 2.3 GB                          None
+   Clock periods, checked by the report          clk 1,666 ps, fe_clk            clk 1,666 ps, fe_clk 50,000 ps          Those of section 1
                                                  200,000 ps
    ============================================  ==============================  ======================================  ==================
 
 Run times are the wall-clock times of the flow's synthesis step on a shared
-eight-core machine, each run on one core that it shared with other jobs. The
-reset ports, left out above, have a worst setup slack of +62.5 ps
-(narrowband) and +61.7 ps (wideband) before placement buffers their nets.
-Both runs are of the RTL with the two-stage multipliers, before the change
-to the ABORT write response of ``aq_host_regs`` (interface specification,
-section 9), which adds one register to the register port's handshake. The
-host partition was synthesized again with that change (Table 7).
+eight-core machine. The reset ports, left out above, have a worst setup slack
+of +57.1 ps (narrowband) and +59.5 ps (wideband) before placement buffers
+their nets.
 
-In the narrowband build the worst path is a port-to-port path of the
-register port, ``s_axil_wvalid`` to ``s_axil_arready`` (+103.6 ps), which the
-default budgets of 40 % on both sides leave 333 ps, and ``s_axil_wvalid`` to
-``s_axil_wready`` follows (+159.0 ps). The worst register path is the first
-stage of a twiddle multiplier, from an output register of the Winograd core
-(``u_wino5.out_im``) to the ``low_s1`` register of ``u_mul_re`` in
-``g_cmul[4]`` (+192.4 ps), and the second stage of a detect lane's power
-follows (+203.2 ps). In the wideband build the worst path is the first
-stage of a twiddle multiplier, from the twiddle register ``twiddle_re[0]``
-of the radix-5 kernel to ``low_s1`` of ``u_mul_re`` in ``g_cmul[1]``
-(+111.4 ps), then from the Winograd core's ``out_re`` (+115.1 ps), and then
-the register port path (+123.5 ps).
+In both builds the worst path is a port-to-port path of the register port,
+from ``s_axil_awaddr[7]`` to ``s_axil_wready``, which the default budgets of
+40 % on both sides leave 333 ps. It is the address decode of the START hold
+(interface specification, section 8.1), which decides the handshake of a
+write to CAP_CTRL with START set while the sample FIFO is in reset. In the
+narrowband build it meets the clock by +17.9 ps, and ``s_axil_awaddr[7]`` to
+``s_axil_awready`` follows (+47.6 ps). In the wideband build it fails by
+29.2 ps, in six logic levels, and it is the only failing endpoint. With the
+hold first decoded into ``arready`` as well, the narrowband build failed on
+``s_axil_awaddr[7]`` to ``s_axil_arready`` by 35.9 ps, and reads now wait on
+an offered write rather than on its acceptance. The worst register path of
+the narrowband build is the first stage of a twiddle multiplier, from the
+Winograd core's ``out_re`` to ``low_s1`` of ``u_mul_re`` in ``g_cmul[1]``
+(+194.8 ps). The wideband failure is a known issue. Accepting the AW channel
+a clock ahead of W, or refusing a START with SLVERR from a registered decode,
+would take the decode off the port-to-port path, and neither is built.
 
 Before every multiplier spanned two stages, the narrowband build met the
 clock by only +30.8 ps (374,790 cells) and the wideband build by +113.6 ps
@@ -120,9 +123,10 @@ paths were then pipelined or duplicated.
 before placement. The layout partitions see their neighbours only through
 the port budgets of section 4.3.
 
-The runs of this section predate the period check, as does every run
-recorded in this document except the reruns of the cell sum and the capture
-(sections 4.1 and 4.2). Their periods are known only as the defaults of the
+The runs of Table 2 were checked by the period check, and so was the rerun
+of the cell sum (section 4.1). Every other run recorded in this document
+predates it, and the fourth capture run (section 4.6) stopped before its
+check. The periods of those runs are known only as the defaults of the
 commands given. Before the check, no command in this document or in the
 history of the repository set ``SYN_CLK_PERIOD`` or ``SYN_FE_PERIOD``.
 ``SYN_CLK_PERIOD`` has been 1,666 ps in ``syn/config.mk`` since the flow was
@@ -440,12 +444,11 @@ Table 8 lists each partition, the reason for it and the state of its layout.
    Sequencer                       ``aq_sequencer_flat``, ``WIDEBAND=0``           Whole unit                                Pass, present constraints (second run)
    Host                            ``aq_host_flat``, ``WIDEBAND=0``                Whole unit, with the AXI ports            Pass, present constraints, before the ABORT
                                                                                                                              write response change. Not laid out again
-   Capture                         ``aq_capture_flat``, ``WIDEBAND=0``             Whole unit with its 40 snapshot macros,   Fails after three runs. The third, on the
-                                                                                   the only partition with fe_clk and the    registered read path with earlier constraints,
-                                                                                   clock crossings                           left setup at -41.6 ps and hold at -293.2 ps after
-                                                                                                                             global routing. Clock tree synthesis on its
-                                                                                                                             placement with the present constraints meets setup
-                                                                                                                             and hold (section 4.6). Not laid out again
+   Capture                         ``aq_capture_flat``, ``WIDEBAND=0``             Whole unit with its 40 snapshot macros,   No passing run. The fourth, on the present RTL
+                                                                                   the only partition with fe_clk and the    and constraints, met setup (+0.75 ps) and hold
+                                                                                   clock crossings                           after global routing and was stopped by the
+                                                                                                                             machine's memory in detailed routing (section
+                                                                                                                             4.6)
    Replica carrier lane            ``aq_replica_carrier``                          One of five carrier NCO and wipe-off      Pass, two-stage multipliers (third run)
                                                                                    lanes
    Transform twiddle multiplier    ``aq_xf_cmul``, ``TW_W=19``                     One of the four identical multipliers of  Pass, two-stage multipliers
@@ -900,8 +903,21 @@ that face the ports.
 
 Setup and hold are therefore met at both corners after clock tree synthesis
 with the present constraints, with estimated parasitics and 3,240 hold
-buffers, but the capture with its macros clustered in pairs has not been laid
-out again, and the capture has no passing layout.
+buffers.
+
+A fourth run of the capture (``make pnr``, ``PNR_CORES=6``) took the present
+RTL, with the cut words of a narrowband block end, and the present
+constraints with the macros clustered in pairs. Its synthesis, placement,
+clock tree and global routing completed. After the repair that follows global
+routing, with estimated parasitics, setup at WC had a worst slack of
++0.75 ps and no failing endpoint (a minimum clk period of 1,665.25 ps), the
+worst hold path at BC had +58.25 ps, and 166 hold buffers were added. The
+detailed router finished its first iteration after 91 minutes with 2,255
+violations to repair and reached 18.0 GB. The system's out-of-memory handler
+stopped it at 40 % of its second iteration, at 19.0 GB, when other jobs
+started beside it on the 23 GB machine. The run has no routed result and no
+final check, so the capture has no passing layout. Its router needs the
+machine to itself.
 
 The first detect lane run of Table 15 met setup and hold after clock tree
 synthesis, with no global routing overflow, but its router grew past the

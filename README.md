@@ -11,8 +11,9 @@ power-of-two Winograd passes in block floating point.
 ## Status
 
 This revision has every feature listed under Features and specified in the
-interface specification, in both builds, and no known data corruption or
-hang. It is not a release. A release also needs a passing `make pnr` on every
+interface specification, in both builds, and no known data corruption. A
+capture START written while the front end is held in reset holds the register
+port until that reset ends (see Known issues). It is not a release. A release also needs a passing `make pnr` on every
 unit, whole or through partitions that together hold all of its logic, and
 some partitions still fail or have no routed result while some logic is in no
 partition (Anticosti-ACQ implementation and sign-off, section 4).
@@ -82,8 +83,8 @@ once (all usable cores by default).
 | `make long` | `top_speed_long` (narrowband T = 64), `top_wb_t15` (wideband T = 15) and `top_wb_sweep` (40 wideband trials) |
 | `make nb-sweep-200` | The narrowband detection sweep of 200 trials, in four parts and a combining check |
 | `make -j3 wb-sweep-200` | The wideband detection sweep of 200 trials, in 20 parts and a combining run |
-| `make synth` | The OpenROAD flow on ASAP7 to a timing report at the slow corner, for the narrowband `aq_top`, `SYN_BUILD=wb`, or another top through `SYN_TOP`, `SYN_FLIST` and `SYN_PARAMS` |
-| `make pnr` | One layout partition through routing, checked at both corners (`PNR_BLOCKS` adds hard blocks) |
+| `make synth` | The OpenROAD flow on ASAP7 to a timing report at the slow corner, for the narrowband `aq_top`, `SYN_BUILD=wb`, or another top through `SYN_TOP`, `SYN_FLIST` and `SYN_PARAMS`, failing unless the clocks run at the build's sign-off periods |
+| `make pnr` | One layout partition through routing, checked at both corners and at the build's sign-off clock periods (`PNR_BLOCKS` adds hard blocks) |
 | `make pnr-report` | The check of a finished `make pnr` run, again |
 | `make gate-reset` | The netlist of `make synth` from X through reset in Icarus Verilog (`GATE_BUILD=wb` for the wideband netlist) |
 | `make gate-top` | Top-level tests on the netlist of `make synth` in Verilator |
@@ -105,8 +106,8 @@ measured it.
 
 | Figure | Measured | Target | Measured by |
 | --- | --- | --- | --- |
-| Entries of `make ci` | every entry passes but the known failure `top_clip_reuse` (92 passed in the last `.ci/run`, 38 min 51 s on eight shared cores) | every entry | `make ci` |
-| `.ci/run` on two cores, before the two-stage multipliers (not measured since) | 92 min 54 s | 120 min | `.ci/run` |
+| Entries of `make ci` | every entry passes but the known failure `top_clip_reuse`. The last `.ci/run` (27 min 47 s on eight cores, 10,791 s of processor time in the tests) gave 98 passed and `coverage` failed on two exclusions of a function that had moved to the package. With them dropped, `coverage` passes on the data of that run | every entry | `make ci` |
+| `.ci/run` on two cores | not measured on the present RTL. About 95 min, estimated from the processor time above. 92 min 54 s measured with 11,045 s of processor time before the two-stage multipliers | 120 min | `.ci/run` |
 | Transform SQNR, worst of 200 vectors, 5,000 and 20,000 points | 88.74 dB and 86.72 dB | at least 70 dB | `transform_sqnr_5000`, `transform_sqnr_20000` |
 | Cycles per transform, 5,000 and 20,000 points | 5,357 and 26,130 | at most 6,000 and 27,500 | `transform_sqnr_5000`, `transform_sqnr_20000` |
 | Worst transform span in the engine, narrowband and wideband | 5,357 and 26,130 | at most 6,000 and 27,500 | `top_` entries of both builds |
@@ -125,8 +126,10 @@ measured it.
 | Lowest unit coverage (host lines, store branches) | 97.1 % and 96.6 % | 90 % | `coverage` |
 | Cover points of the test plan hit in every build where they apply | 89 of 96, 7 excluded as unreachable | every point | `cover_points` |
 | Mutants killed, 30 rows over every unit, half in control logic | 30 of 30, none waived | every row killed or waived, at most two waived | `mutants` of `make ci`, `make mutants` |
-| Worst setup slack at 600 MHz before placement, narrowband and wideband | +103.6 ps and +111.4 ps | 0 ps or better | `make synth`, `make synth SYN_BUILD=wb` |
-| Layout at 600 MHz, 15 partitions | 13 of 15 pass: 9 on the present RTL and constraints (5 of them laid out again on the two-stage multipliers), and the host, the two-point and eight-point kernels and the detect result on earlier RTL or constraints. The capture fails and the sixteen-point kernel has not been run | every unit, whole or in partitions | `make pnr` |
+| Worst setup slack at 600 MHz before placement, narrowband and wideband, with the repaired capture and the START hold, before the generate-loop form of `aq_mul` | +17.9 ps and -29.2 ps (one port-to-port path of the register port) | 0 ps or better | `make synth`, `make synth SYN_BUILD=wb` |
+| Layout at 600 MHz, 15 partitions | 13 of 15 pass: 9 on the present constraints, 4 of them on the present RTL and 5 on the two-stage multipliers in the earlier, formally equivalent form of `aq_mul`, and the host, the two-point and eight-point kernels and the detect result on earlier RTL or constraints. The capture has no routed result and the sixteen-point kernel has not been run | every unit, whole or in partitions | `make pnr` |
+| Block completion, worst delay from the `fe_clk` edge of a block's last sample to the window registers, at 4.5 clk periods per `fe_clk` | 11 clk narrowband, 9 clk wideband | at most 1 `fe_clk` period and 8 clk (12.5 clk) | `top_capture_end_one_shot`, `top_capture_end_continuous`, `top_wb_capture_end` |
+| Hold of a START written about 8 clk after `rst_n` | 6.9 `fe_clk` periods at 5 MHz, 7.0 at 8 clk periods | at most 8 `fe_clk` periods | `top_capture_start_reset`, `top_capture_start_reset_fast`, `top_wb_capture_start_reset` |
 | Gate level, reset from X | pass on both netlists | every output and control register known | `make gate-reset`, with `GATE_BUILD=wb` |
 | Gate level, top-level tests | `registers` and `basic` pass on the narrowband netlist, `wb_registers` and `wb_basic` on the wideband one | pass | `make gate-top`, with `GATE_BUILD=wb` |
 
@@ -173,15 +176,41 @@ the document section that gives more.
   (Anticosti-ACQ top-level verification, section 3).
 - `aq_top` has not been laid out, so a path between units is timed only
   before placement (Anticosti-ACQ implementation and sign-off, section 2).
-- The capture partition fails at 600 MHz after three layout runs, the last
-  because its constraints put the clock tree's corner spread on every port
-  path. It has not been laid out with the present constraints (Anticosti-ACQ
-  implementation and sign-off, section 4.6).
+- The capture partition has no routed layout. Its fourth run, on the
+  repaired capture and the present constraints, met setup (+0.75 ps at WC)
+  and hold after global routing, and its detailed router was stopped by the
+  machine's out-of-memory handler at 19.0 GB when other jobs started beside
+  it. It needs the machine to itself (Anticosti-ACQ implementation and
+  sign-off, section 4.6).
+- A capture START written while `fe_rst_n` is held low waits, and every
+  register access after it, until the reset ends and the sample FIFO leaves
+  reset, so a front end held in reset, or an `fe_clk` that stops, holds the
+  register port. Refusing such a START with SLVERR, or keeping it pending in
+  the writer, would free the port, and neither is built (Anticosti-ACQ design
+  review, case 30).
+- The wideband `aq_top` misses 600 MHz before placement by 29.2 ps on one
+  port-to-port path, `s_axil_awaddr[7]` to `s_axil_wready`, the address decode
+  of the START hold under the default port budgets. The narrowband build
+  meets it by +17.9 ps on the same path. These are the second synthesis of the
+  hold, after a first that failed by 35.9 ps into `s_axil_arready`
+  (Anticosti-ACQ implementation and sign-off, section 2).
+- A front-end reset sampled at the edge right after a block's last sample
+  drops that block, and the restart keeps its epoch (interface specification,
+  section 10, and Anticosti-ACQ design review, case 33).
+- The synthesis of `aq_top` in both builds predates the generate-loop form of
+  `aq_mul`, which is proved equivalent for every parameter set of both builds
+  but gives netlists of other cell counts. The layouts of the partitions with
+  multipliers are of the earlier form for the same reason (Anticosti-ACQ
+  implementation and sign-off, sections 2 and 4.2).
+- No committed record shows the clock periods of the synthesis and layout
+  runs made before the reports compared them, that is every run of
+  Anticosti-ACQ implementation and sign-off but the rerun of the cell sum and
+  the synthesis of `aq_top`. The repository shows that they used the defaults
+  of `syn/config.mk` (section 4.1 of that document).
 - `make long`, `make wb-sweep-200` and the gate-level runs have not been
-  run since every multiplier became two-stage, and `make synth` of `aq_top`
-  not since the change to the ABORT write response, because each takes
-  hours, so their figures are of the earlier RTL (Anticosti-ACQ
-  implementation and sign-off, sections 2 and 3).
+  run since every multiplier became two-stage, because each takes hours, so
+  their figures are of the earlier RTL (Anticosti-ACQ implementation and
+  sign-off, sections 2 and 3).
 - The first tests of five mutant survivors appear in no commit, because rows
   9 to 23 were committed with their first results, and rows 1 to 8 cannot be
   redrawn from the committed RTL (Mutation tests, section 3.3).
@@ -216,9 +245,9 @@ the document section that gives more.
 - The detection sweeps are not in `make ci`, because they would take it past
   its time on two cores, so CI does not check the detection rate on each
   landing (Anticosti-ACQ implementation and sign-off, section 5).
-- `.ci/run` would exceed its 120-minute limit on two cores, by an estimate
-  from its processor time (16,045 s on eight cores against 11,157 s
-  before), because the shared multiplier's carry-save tree simulates far
-  more slowly than the native multiplies it replaced in the store, detect
-  and replica. Its two-core time has not been measured since (Anticosti-ACQ
-  implementation and sign-off, section 5).
+- `.ci/run` has not been timed on two cores since the two-stage
+  multipliers. The generate-loop form of `aq_mul` brought its processor time
+  from 16,045 s to 10,791 s, with seven more capture tests, which puts the
+  two-core time at about 95 minutes by estimate, inside the 120-minute limit
+  but not far inside it (Anticosti-ACQ implementation and sign-off,
+  section 5).
