@@ -727,8 +727,9 @@ module tb_top
         // Write that the register port may hold, with its own acceptance limit.
         // The log gives the clock that accepted it (the later of the AW and W
         // handshakes) and the sample on the front-end pins at the given rising
-        // edge of fe_clk after the clk edge that follows that clock. A probe read of another register
-        // starts a few clocks after the write, unless its address is above 12 bits.
+        // edge of fe_clk after the clk edge that follows that clock. A probe
+        // read of another register starts a few clocks after the write, unless
+        // its address is above 12 bits.
         "WRTIMED": begin
           logic [1:0] write_resp;
           logic [1:0] read_resp;
