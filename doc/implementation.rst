@@ -1056,21 +1056,135 @@ on a commit that did not yet have ``transform_p8_shift`` (2 s) or the count
 of the transform testbench in ``cover_points``. Its 92 minutes 54 seconds
 leave 27 minutes of the 120-minute limit.
 
-The runs of Table 19 predate the two-stage multipliers. The last
-``.ci/run``, on the present RTL in a clean clone on eight cores with a
-three-thread layout beside it, took 38 minutes 51 seconds, with 2,325 s of
-wall time and 16,045 s of processor time in the runner's tests. It gave 92
-passed, none failed, the known failure ``top_clip_reuse`` as listed, and 30
-of 30 mutants killed. The shared multiplier forms its carry-save tree bit by
-bit, where the store, detect and replica products it replaced were native
-multiplies in the simulator, so the top-level models simulate more slowly.
-``top_corners`` took 426 s on the present RTL against 237 s on the RTL before
-the change, both run side by side on the same machine. The two-core time of
-``.ci/run`` has not been measured since. Scaled by the processor time, it
-would exceed the 120-minute limit. In a standalone Verilator run, a form of
-the same tree with its rows and levels built by generate loops, instead of
-loops inside one ``always_comb``, halved the simulation time of one
-multiplier. It has not been applied.
+The runs of Table 19 predate the two-stage multipliers. The next
+``.ci/run``, in a clean clone on eight cores with a three-thread layout
+beside it, took 38 minutes 51 seconds, with 2,325 s of wall time and 16,045 s
+of processor time in the runner's tests. It gave 92 passed, none failed, the
+known failure ``top_clip_reuse`` as listed, and 30 of 30 mutants killed.
+``top_corners`` took 426 s on that RTL against 237 s on the RTL before the
+two-stage multipliers, both run side by side on the same machine. Scaled by
+the processor time, the two-core ``.ci/run`` would have exceeded the
+120-minute limit.
+
+5.1 Carry-save tree of the shared multiplier
+--------------------------------------------
+
+``aq_mul`` first built its partial product rows and its 3:2 levels in loops
+inside one ``always_comb``. Verilator did not unroll these loops, so the
+simulation ran them on every evaluation, called ``rows_after`` for every
+loop bound and counted a coverage point on every pass. Each row was chosen
+by a conditional, which the coverage build turns into two branch points and a
+jump. The tree is now built by generate loops, with one generate block and
+its own rows for each level, and each row is the multiplicand masked by its
+bit of b. One array for the whole tree is not an option, because Verilator
+takes it as circular logic. The function, the registers and their names, the
+two stages, the ports, the parameters and the latency are those of the
+earlier form.
+
+``scripts/mul_equiv.sh b01cdf8 build/mul_equiv`` proves the two forms
+equivalent in Yosys. It elaborates ``aq_top`` of both builds with ``aq_mul``
+as a black box to list the parameter sets of its instances, 20 in all, and
+for each set pairs the registers of the two forms with ``equiv_make`` and
+proves every output and register input with ``equiv_simple -seq 2``,
+``equiv_induct -seq 2`` and ``equiv_status -assert``. All 20 sets passed,
+with no unproven cell. The five shapes of the ``mul`` testbench that no
+instance has were proven in the same way from a sets file, and a copy of the
+new form with one carry term changed failed with 36 of 133 cells unproven.
+
+Table 20 gives the synthesis of the two partitions that hold only
+multipliers, before and after the change, from ``make synth`` with
+``SYN_FLIST=syn/aq_syn_units.f``.
+
+.. table:: Table 20. Synthesis of the multiplier partitions before and after the generate-loop tree
+
+   ================================================  ================  ================  ==================  ==================
+   Top and parameters                                Standard cells    Standard cells    Worst setup slack   Worst setup slack
+                                                     before            after             before              after
+   ================================================  ================  ================  ==================  ==================
+   ``aq_xf_cmul``, ``TW_W=19``                       12,411            12,367            +260.0 ps           +284.3 ps
+   ``aq_store_cmul``, ``LEFT_MAX=16 AMOUNT_W=5``     7,853             7,840             +695.8 ps           +685.5 ps
+   ================================================  ================  ================  ==================  ==================
+
+The areas went from 1,560 to 1,553 um2 and from 991 to 986 um2, and setup
+TNS stayed at 0 ps. The logic is proven the same, so the difference lies in
+how the flow maps it. A second run of the earlier form, and a run with one
+comment line added to it, gave the twiddle multiplier's netlist again, line
+for line apart from its source attributes. The generate-loop form with
+conditionals in its rows gave 12,487 cells and +206.7 ps for the twiddle
+multiplier and 7,841 cells and +676.8 ps for the store product lane, so no
+form tried here reproduces the earlier netlists.
+The layouts of section 4 that hold ``aq_mul`` (the twiddle multiplier,
+Winograd core, detect lane, store product lane and carrier lane of Table 11)
+and the rows of Table 7 with multipliers are of the earlier form of the tree.
+None has been laid out or synthesized again apart from Table 20.
+
+In the coverage data of ``make ci``, ``aq_mul`` now has 3 line points and 2
+branch points instead of 11 and 12, all hit before and after. The four
+points of ``rows_after`` and ``tree_levels`` are excluded, because both
+functions now only set localparams and sizes.
+
+5.2 Run time on the present RTL
+-------------------------------
+
+Table 21 gives the processor time of a set of entries, run with
+``dv/run_tests.py -j 3 --only ...`` in fresh build folders. The first run of
+the earlier form started on a quiet machine. Its second run and the run of
+the present form followed each other with a layout and other simulations on
+the machine.
+
+.. table:: Table 21. Processor time of single entries
+
+   ==========================  ==================  ==================  ==================
+   Entry                       Earlier form,       Earlier form,       Present form
+                               first run           second run
+   ==========================  ==================  ==================  ==================
+   ``top_build_nb``            163.0 s             200.9 s             143.1 s
+   ``top_corners``             323.8 s             317.6 s             227.3 s
+   ``top_stored_after_wrap``   113.5 s             108.7 s             79.3 s
+   ``mul``                     53.1 s              56.2 s              44.3 s
+   ``transform_sqnr_5000``     73.1 s              103.4 s             60.9 s
+   ``detect_nb_5000``          70.0 s              91.0 s              65.3 s
+   ``store_saturation``        159.9 s             153.3 s             65.3 s
+   Total                       957 s               1,031 s             685 s
+   ==========================  ==================  ==================  ==================
+
+The transform and detect entries spend most of their time building their
+models, so they gain little. ``store_saturation``, whose model is compiled at
+-O0, gained the most. The record logs of ``top_corners``
+and ``top_stored_after_wrap``, which hold every AXI transfer with its cycle,
+and the outputs of ``transform_sqnr_5000`` and ``detect_nb_5000`` are the
+same in both forms. Run side by side with ``run_top_tests.py corners``, the
+earlier form simulated ``corners`` in 306 s and the present form in 241 s.
+A scratch copy with native multiplies in place of the tree, built only for
+this comparison, took 218 s of processor time against 242 s for the present
+form in a second side-by-side run, so the tree is now about a tenth of that
+simulation.
+
+``make ci JOBS=3`` on the present RTL, on eight cores shared with a
+six-thread layout and other simulations, gave 92 passed, none failed, the
+known failure ``top_clip_reuse`` as listed, 30 of 30 mutants killed, and
+99.0 % of lines and 98.8 % of branches. It took 3,355 s of wall time and
+10,657 s of processor time in the runner's tests, against 16,045 s in the
+last ``.ci/run`` on the earlier form. The longest entries were ``top_speed``
+(1,263 s), ``top_wb_schedule`` (943 s), ``mutants.3`` (782 s) and
+``formal_transform`` (515 s), and the four mutant parts took 1,615 s.
+
+The two-core time has not been measured on the present RTL, because the
+machine was never free of other work. Started in list order on two slots with
+the processor times of that run, the entries end after 5,340 s, against
+5,328 s for the processor time split evenly, so the order keeps both cores
+busy. With the ratio of wall time to processor time of the two-core run of
+Table 19, this estimates the tests of ``.ci/run`` on two cores at about 90
+minutes. This is an estimate, not a measurement.
+
+The last ``.ci/run``, in a clean clone with ``CI=true`` and an empty
+``HOME`` on eight cores, after the seven capture tests of the block end and
+START rules were added, took 27 minutes 47 seconds, with 1,660 s of wall time
+and 10,791 s of processor time in the runner's tests. It gave 98 passed, the
+known failure ``top_clip_reuse`` as listed and 30 of 30 mutants killed, and
+``coverage`` failed on two exclusions that named a function moved out of the
+capture writer. With those exclusions dropped, ``scripts/coverage.py lines``
+and ``points`` pass on the data of that run. The whole run was not repeated.
 
 The long runs and the sweeps stay out of ``make ci``, which would otherwise
 take far longer than its time on two cores. They are ``make long``
