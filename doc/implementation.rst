@@ -384,8 +384,9 @@ from ``make synth`` with ``SYN_FLIST=syn/aq_syn_units.f`` and the top and
 parameters shown, before placement and with ideal clocks, with the port
 budgets of section 4.3 and the default clock periods of section 2. The rows
 of the carrier lane, the transform kernels and twiddle multiplier, the store
-product lane, the detect lane and result and the host are of the present
-RTL. The other rows (capture, whole replica, transform, radix-5 kernel,
+product lane, the detect lane and result and the host are of the two-stage
+multipliers in the earlier form of the ``aq_mul`` tree (section 5.1), and the
+host row predates the START hold. The other rows (capture, whole replica, transform, radix-5 kernel,
 store, detect, top-K list, cell sum, merge and sequencer) were run before
 every multiplier spanned two stages, and the whole units among them contain
 multipliers that have changed since. The capture and the cell sum were
@@ -1169,8 +1170,12 @@ last ``.ci/run`` on the earlier form. The longest entries were ``top_speed``
 (1,263 s), ``top_wb_schedule`` (943 s), ``mutants.3`` (782 s) and
 ``formal_transform`` (515 s), and the four mutant parts took 1,615 s.
 
-The two-core time has not been measured on the present RTL, because the
-machine was never free of other work. Started in list order on two slots with
+A ``.ci/run`` of the same commit in a clean clone with ``CI=true`` and an
+empty ``HOME``, held to two cores by ``taskset -c 0,1`` while the rest of the
+machine stayed near a load of two, took 82 minutes 36 seconds, with 4,955 s
+of wall time and 9,890 s of processor time in the runner's tests. It gave 92
+passed, the known failure as listed and 30 of 30 mutants killed. Before that
+run, the two-core time had been estimated as follows. Started in list order on two slots with
 the processor times of that run, the entries end after 5,340 s, against
 5,328 s for the processor time split evenly, so the order keeps both cores
 busy. With the ratio of wall time to processor time of the two-core run of

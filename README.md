@@ -107,7 +107,7 @@ measured it.
 | Figure | Measured | Target | Measured by |
 | --- | --- | --- | --- |
 | Entries of `make ci` | every entry passes but the known failure `top_clip_reuse`. The last `.ci/run` (27 min 47 s on eight cores, 10,791 s of processor time in the tests) gave 98 passed and `coverage` failed on two exclusions of a function that had moved to the package. With them dropped, `coverage` passes on the data of that run | every entry | `make ci` |
-| `.ci/run` on two cores | not measured on the present RTL. About 95 min, estimated from the processor time above. 92 min 54 s measured with 11,045 s of processor time before the two-stage multipliers | 120 min | `.ci/run` |
+| `.ci/run` on two cores | 82 min 36 s (9,890 s of processor time) on the generate-loop `aq_mul`, before the seven capture tests were added. Not measured since, and those tests add about 800 s of processor time | 120 min | `.ci/run` |
 | Transform SQNR, worst of 200 vectors, 5,000 and 20,000 points | 88.74 dB and 86.72 dB | at least 70 dB | `transform_sqnr_5000`, `transform_sqnr_20000` |
 | Cycles per transform, 5,000 and 20,000 points | 5,357 and 26,130 | at most 6,000 and 27,500 | `transform_sqnr_5000`, `transform_sqnr_20000` |
 | Worst transform span in the engine, narrowband and wideband | 5,357 and 26,130 | at most 6,000 and 27,500 | `top_` entries of both builds |
@@ -245,9 +245,8 @@ the document section that gives more.
 - The detection sweeps are not in `make ci`, because they would take it past
   its time on two cores, so CI does not check the detection rate on each
   landing (Anticosti-ACQ implementation and sign-off, section 5).
-- `.ci/run` has not been timed on two cores since the two-stage
-  multipliers. The generate-loop form of `aq_mul` brought its processor time
-  from 16,045 s to 10,791 s, with seven more capture tests, which puts the
-  two-core time at about 95 minutes by estimate, inside the 120-minute limit
-  but not far inside it (Anticosti-ACQ implementation and sign-off,
-  section 5).
+- `.ci/run` took 82 min 36 s on two cores with the generate-loop form of
+  `aq_mul`, before the seven capture tests were added, and has not been timed
+  on two cores since. Those tests add about 800 s of processor time, which
+  leaves it inside the 120-minute limit by estimate, but not far inside it
+  (Anticosti-ACQ implementation and sign-off, section 5).
