@@ -631,29 +631,26 @@ def place_stream(case, outcome, timed, file, values, epoch, jobs, not_before=0):
         outcome.fail("no log line of the sample at fe_clk edge %d after the START" % START_EDGE)
         return []
     edge = log.fe_edges[timed]
-    if edge.index < not_before:
+    first = edge.index
+    if first < not_before:
         outcome.note("%s: fe_clk edge %d after the START comes before the first edge that "
                      "takes a sample after the front-end reset, so sample 0 is sample %d" % (
                          case.name, START_EDGE, not_before))
-        block = values[not_before:not_before + n]
-        case.host.epochs[epoch] = block
-        for job in jobs:
-            job.blocks = [block]
-        return jobs
-    if not edge.valid or edge.file != file:
+        first = not_before
+    elif not edge.valid or edge.file != file:
         outcome.fail("fe_clk edge %d after the START at cycle %d takes no sample of the "
                      "stream (fe_valid %d, file %d)" % (START_EDGE, edge.accept, edge.valid,
                                                         edge.file))
         return []
-    if edge.index + n > len(values):
-        outcome.fail("sample 0 at %d leaves less than a block in the file" % edge.index)
+    if first + n > len(values):
+        outcome.fail("sample 0 at %d leaves less than a block in the file" % first)
         return []
-    block = values[edge.index:edge.index + n]
+    block = values[first:first + n]
     case.host.epochs[epoch] = block
     for job in jobs:
         job.blocks = [block]
     outcome.note("%s: START accepted at cycle %d, sample 0 is sample %d of the stream" % (
-        case.name, edge.accept, edge.index))
+        case.name, edge.accept, first))
     return jobs
 
 
