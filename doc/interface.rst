@@ -80,9 +80,9 @@ Block boundaries are counted in samples from the first sample taken after
 capture starts or restarts. Every N consecutive samples form one block.
 Sample 0 of a stream is the sample at the third rising edge of ``fe_clk``
 after the rising edge of ``clk`` that follows the one at which the register
-port accepts the START write (the later of its AW and W handshakes). When that
-edge comes before the first edge that takes a sample after a front-end reset
-(section 10), sample 0 is the sample at that first edge.
+port accepts the START write (the later of its AW and W handshakes) with
+OKAY. When that edge comes before the first edge that takes a sample after a
+front-end reset (section 10), sample 0 is the sample at that first edge.
 
 4. Registers
 ============
@@ -91,7 +91,9 @@ Registers are 32 bits wide at the byte offsets of Table 3. Every access is a
 full 32-bit word (``wstrb`` is ignored), and address bits [1:0] are ignored.
 A read of an unmapped offset returns zero with SLVERR, a write to an unmapped
 offset is ignored with SLVERR, and a write to a read-only register is ignored
-with OKAY. Every register other than ID and BUILD reads 0 after rst_n.
+with OKAY. A CAP_CTRL write with START set can be refused with SLVERR as
+section 8.1 describes. Every register other than ID and BUILD reads 0 after
+rst_n.
 
 .. table:: Table 3. Register map
 
@@ -304,18 +306,20 @@ entry and record writing continues, so no record is lost or duplicated.
 -----------------
 
 Writing CAP_CTRL with START set starts capture in the mode given by MODE in
-the same write. The register port holds such a write, and accepts no other
-access, while the ``clk`` side of the sample FIFO is in reset. After rst_n
-alone this lasts until the FIFO's reset handshake ends, at most eight
-``fe_clk`` periods after rst_n rises. After a front-end reset it lasts while
-fe_rst_n is low and at most six ``fe_clk`` periods after it rises.
-Continuous capture runs until stopped. One-shot capture takes K blocks and
+the same write. While the ``clk`` side of the sample FIFO is in reset, the
+register port refuses such a write: it is answered with SLVERR and ignored
+whole, MODE included, and software writes it again. After rst_n alone the
+refusal lasts until the FIFO's reset handshake ends, at most eight ``fe_clk``
+periods after rst_n rises. After a front-end reset it lasts while fe_rst_n is
+low and at most six ``fe_clk`` periods after it rises. A CAP_CTRL write
+without START is never refused, and a refused write holds no other access
+back. Continuous capture runs until stopped. One-shot capture takes K blocks and
 then stops with CAPTURE_DONE, K being the value of CAP_BLOCKS at the START
 write. The blocks are counted from the last start or restart
 (section 8.4), so the window then holds the K blocks. Writing MODE 0 (stop)
 stops capture at once, and the partial block is dropped. A write of MODE 1
 or 2 without START changes only the MODE read back. STATUS.CAPTURE_RUNNING
-is high from the START write until capture stops.
+is high from an accepted START write until capture stops.
 
 CAP_BLOCKS holds any value from 0 to 255 in both builds. A one-shot START with
 K = 0 clears the window like any START, leaves capture stopped and sets
@@ -443,8 +447,8 @@ Table 8 gives the outcome where two requests meet on one resource.
    RES_CONS write while the ring is full       The waiting record is written once space is seen
    Ring base or size write while enabled       Ignored
    Capture START while capture runs            Restart at the next aligned block, earlier epochs dropped
-   Capture START while the sample FIFO is in   The START write and every access after it wait until the
-   reset                                       FIFO's clk side leaves reset (section 8.1)
+   Capture START while the sample FIFO is in   Ignored with SLVERR until the FIFO's clk side leaves reset
+   reset                                       (section 8.1)
    Capture START and the start of a front-end  A front-end reset while capture runs, with CAPTURE_GAP
    reset                                       (section 10)
    ==========================================  ============================================================

@@ -100,9 +100,8 @@ module aq_host_regs
   logic          [       SEQ_W-1:0] abort_seq_reg;
   logic                             abort_wait;
 
-  logic                             write_offered;
   logic                             write_fire;
-  logic                             start_held;
+  logic                             start_refused;
   logic                             read_fire;
   logic          [ AXIL_ADDR_W-1:0] write_addr;
   logic          [ AXIL_ADDR_W-1:0] read_addr;
@@ -122,21 +121,21 @@ module aq_host_regs
   // ---------------------------------------------------------------------------
   // Handshakes
   // ---------------------------------------------------------------------------
-  // A write needs AW and W together. A read waits for a write offered in
-  // the same clock, so the read returns the written value.
+  // A write needs AW and W together. A read waits for a write of the same
+  // clock, so the read returns the written value.
   //
   // An ABORT write is answered only when the sequencer has taken or dropped
   // the abort, and no other access is accepted in between, so that a read of
   // ABORT_SEQ or IRQ_STATUS after the response sees the outcome.
   //
-  // A capture START waits while the sample FIFO is in reset, because the
-  // front end could not open the stream at the sample that the START names.
-  // Reads wait on the offered write rather than on its acceptance, which
-  // keeps the address decode of the hold off the path to arready.
-  assign write_offered = active && s_axil_awvalid && s_axil_wvalid && !s_axil_bvalid && !abort_wait;
-  assign start_held = write_addr == REG_CAP_CTRL && s_axil_wdata[4] && !cap.start_ready;
-  assign write_fire = write_offered && !start_held;
-  assign read_fire = active && s_axil_arvalid && !s_axil_rvalid && !write_offered && !abort_wait;
+  // A capture START while the sample FIFO is in reset is refused: the write
+  // is ignored with SLVERR, because the front end could not open the stream
+  // at the sample that the START names. The refusal only gates registers, so
+  // no address decode reaches the ready outputs, and the port never waits on
+  // the front end.
+  assign write_fire = active && s_axil_awvalid && s_axil_wvalid && !s_axil_bvalid && !abort_wait;
+  assign read_fire = active && s_axil_arvalid && !s_axil_rvalid && !write_fire && !abort_wait;
+  assign start_refused = write_addr == REG_CAP_CTRL && s_axil_wdata[4] && !cap.start_ready;
   assign s_axil_awready = write_fire;
   assign s_axil_wready = write_fire;
   assign s_axil_arready = read_fire;
@@ -216,9 +215,11 @@ module aq_host_regs
           end
           REG_RES_CONS: res_cons <= s_axil_wdata[RING_INDEX_W-1:0];
           REG_CAP_CTRL: begin
-            cap_mode  <= capture_mode_e'(s_axil_wdata[1:0]);
-            cap.start <= s_axil_wdata[4] && (s_axil_wdata[1:0] != CAP_STOP);
-            cap.stop  <= (s_axil_wdata[1:0] == CAP_STOP);
+            if (!start_refused) begin
+              cap_mode  <= capture_mode_e'(s_axil_wdata[1:0]);
+              cap.start <= s_axil_wdata[4] && (s_axil_wdata[1:0] != CAP_STOP);
+              cap.stop  <= (s_axil_wdata[1:0] == CAP_STOP);
+            end
           end
           REG_CAP_BLOCKS: cap_blocks <= s_axil_wdata[CAP_BLOCKS_W-1:0];
           REG_ABORT: abort_request <= 1'b1;
@@ -300,7 +301,7 @@ module aq_host_regs
     end else begin
       if (write_fire && write_addr != REG_ABORT) begin
         s_axil_bvalid <= 1'b1;
-        s_axil_bresp  <= write_known ? RESP_OKAY : RESP_SLVERR;
+        s_axil_bresp  <= (write_known && !start_refused) ? RESP_OKAY : RESP_SLVERR;
       end else if (abort_wait && (abort_taken || abort_dropped)) begin
         s_axil_bvalid <= 1'b1;
         s_axil_bresp  <= RESP_OKAY;
