@@ -53,17 +53,17 @@ drops every word whose generation differs from its own. Words still in the
 FIFO from before a START are discarded that way.
 
 The register file raises ``start`` in the clock after the one in which the
-register port accepts the START write, and the writer steps the generation
-at the end of that clock. The packer sees the new generation at the third
-rising edge of ``fe_clk`` after that (two synchronizer stages), and the sample
-taken at that edge is sample 0 of the new stream. A testbench that holds
-``fe_valid`` low for four ``fe_clk`` cycles after START therefore knows that
-the next sample opens the stream. The packer drops samples while the sample
-FIFO is in reset, so the capture shows ``start_ready`` low on its control
-interface in that time, and the register port holds a START write until it
-rises. After a front-end reset the stream opens with the first sample taken
-once the sample FIFO has left reset, which takes a few clocks of both
-domains.
+register port accepts the START write with OKAY, and the writer steps the
+generation at the end of that clock. The packer sees the new generation at
+the third rising edge of ``fe_clk`` after that (two synchronizer stages), and
+the sample taken at that edge is sample 0 of the new stream. A testbench that
+holds ``fe_valid`` low for four ``fe_clk`` cycles after START therefore knows
+that the next sample opens the stream. The packer drops samples while the
+sample FIFO is in reset, so the capture shows ``start_ready`` low on its
+control interface in that time, and the register port answers a START write
+with SLVERR and ignores it until ``start_ready`` rises. After a front-end
+reset the stream opens with the first sample taken once the sample FIFO has
+left reset, which takes a few clocks of both domains.
 
 When a complete word finds the FIFO full, the word is lost and the next word
 opens a new stream with the overflow flag set. The writer reports

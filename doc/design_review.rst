@@ -91,7 +91,9 @@ narrowband group across the ring wrap, wideband streams, one-shots that end
 at the last sample, pins taken near block ends and between the two writes of
 a shared word, stops, STARTs and front-end resets near block ends, and found
 no wrong sample, window, pin or pointer. Cases 30 to 33 are the faults that
-the review showed.
+the review showed. The repair of case 28 then changed from a hold of the
+register port to the refusal of a START while the sample FIFO is in reset,
+which also repairs case 30. The refusal has not been reviewed in this way.
 
 .. table:: Table 2. Findings on later changes
 
@@ -139,24 +141,24 @@ the review showed.
         until DATA_UNAVAILABLE, and a stop soon after the block end drops               again with the next block's first samples.
         the block. Streams from unaligned epochs miss word-aligned block
         ends the same way.
-   28   A capture START about 10 clocks after rst_n. The sample FIFO's        high      The register port holds a START write, and every access after it,   ``capture_start_reset``,
-        reset handshake holds its write side for about eight fe_clk edges,              while the FIFO's clk side is in reset. When the START comes         ``capture_start_reset_fast``,
-        and the packer drops samples until then, so the stream opens 4 to 6             before the first sample after a front-end reset, that sample is     ``wb_capture_start_reset``,
-        samples late with an OK record and every code phase wrong.                      sample 0.                                                           ``capture_start_fe_reset``
+   28   A capture START about 10 clocks after rst_n. The sample FIFO's        high      The register port refuses a START write with SLVERR while the       ``capture_start_reset``,
+        reset handshake holds its write side for about eight fe_clk edges,              FIFO's clk side is in reset. The write is ignored whole, and        ``capture_start_reset_fast``,
+        and the packer drops samples until then, so the stream opens 4 to 6             software writes it again. When the START comes before the first     ``wb_capture_start_reset``,
+        samples late with an OK record and every code phase wrong.                      sample after a front-end reset, that sample is sample 0.            ``capture_start_fe_reset``
    29   The layout and synthesis reports did not compare the clock periods,   medium    Both reports fail unless clk and fe_clk run at the build's          ``make synth`` and ``make pnr`` of
         so a run at a relaxed period passed.                                            sign-off periods, which ``syn/config.mk`` sets apart from the       ``aq_detect_cell_sum`` at 1,666 ps (pass)
                                                                                         overridable ones.                                                   and 2,000 ps (fail)
-   30   A START written while fe_rst_n is held low waits, with every access   medium    None yet. The interface specification states the wait. A START      None (README known issues)
-        after it, until the reset ends and the FIFO's handshake completes,              refused with SLVERR, or kept pending in the writer, would free the
-        so a front end held in reset, or an fe_clk that stops, holds the                port, and neither is built.
-        register port.
+   30   A START written while fe_rst_n is held low waits, with every access   medium    A START written while the FIFO's clk side is in reset is refused    ``capture_start_fe_reset``,
+        after it, until the reset ends and the FIFO's handshake completes,              with SLVERR and ignored, as for case 28, so no access waits on the  ``capture_start_reset``,
+        so a front end held in reset, or an fe_clk that stops, holds the                front end. The interface specification states the refusal.          ``capture_start_reset_fast``,
+        register port.                                                                                                                                      ``wb_capture_start_reset``
    31   The exemption of the second write of a shared word in                 medium    The exemption needs the pinned block to be the newest, and          ``capture_end_continuous`` on the same
         ``pin_respected`` was keyed on the address alone. A deliberate test             ``rewrite_keeps_block`` checks that the second write goes to the    deliberate test bug (fails)
         bug in a copy that zeroes the previous word of that write changed               word that completed the newest block and keeps that block's bits.
         pinned resident blocks, and no assertion fired.                                 A cut word that arrives as a repeat is flagged.
-   32   The clk side of the sample FIFO leaves a front-end reset about        low       The interface specification makes that first sample sample 0 when   ``capture_start_fe_reset``
-        three fe_clk edges before the fe_clk side, so a START held by the               it comes later.
-        reset is accepted early and its third edge falls before the first
+   32   The clk side of the sample FIFO leaves a front-end reset about three  low       The interface specification makes that first sample sample 0 when   ``capture_start_fe_reset``
+        fe_clk edges before the fe_clk side, so a START accepted as soon as             it comes later.
+        the clk side leaves the reset has its third edge before the first
         sample that the reset lets through.
    33   A front-end reset sampled at the edge after a block's last sample     low       None in the RTL, because a repair would race the FIFO flush. The    None
         drops the block's cut word, so the block is lost and the restart                interface specification states it.

@@ -439,4 +439,7 @@ statement's text, and the old text sits on the new line.
                                                  (common), which now does its job
    31   Line        153           174            The shared multiplier's tree is built by
                                                  generate loops
+   13   Line        177           176            START refused with SLVERR rather than
+                                                 held
+   14   Line        244           245            As row 13
    ===  ==========  ============  =============  =========================================

@@ -11,9 +11,8 @@ power-of-two Winograd passes in block floating point.
 ## Status
 
 This revision has every feature listed under Features and specified in the
-interface specification, in both builds, and no known data corruption. A
-capture START written while the front end is held in reset holds the register
-port until that reset ends (see Known issues). It is not a release. A release also needs a passing `make pnr` on every
+interface specification, in both builds, and no known data corruption. It is
+not a release. A release also needs a passing `make pnr` on every
 unit, whole or through partitions that together hold all of its logic, and
 some partitions still fail or have no routed result while some logic is in no
 partition (Anticosti-ACQ implementation and sign-off, section 4).
@@ -182,12 +181,6 @@ the document section that gives more.
   machine's out-of-memory handler at 19.0 GB when other jobs started beside
   it. It needs the machine to itself (Anticosti-ACQ implementation and
   sign-off, section 4.6).
-- A capture START written while `fe_rst_n` is held low waits, and every
-  register access after it, until the reset ends and the sample FIFO leaves
-  reset, so a front end held in reset, or an `fe_clk` that stops, holds the
-  register port. Refusing such a START with SLVERR, or keeping it pending in
-  the writer, would free the port, and neither is built (Anticosti-ACQ design
-  review, case 30).
 - The wideband `aq_top` misses 600 MHz before placement by 29.2 ps on one
   port-to-port path, `s_axil_awaddr[7]` to `s_axil_wready`, the address decode
   of the START hold under the default port budgets. The narrowband build
