@@ -12,9 +12,9 @@ power-of-two Winograd passes in block floating point.
 
 This revision has every feature listed under Features and specified in the
 interface specification, in both builds, and no known data corruption. It is
-not a release. A release also needs a passing `make pnr` on every
-unit, whole or through partitions that together hold all of its logic, and
-some partitions still fail or have no routed result while some logic is in no
+not a release. A release also needs a passing `make pnr` on every unit, whole
+or through partitions that together hold all of its logic, and some
+partitions still fail or have no routed result while some logic is in no
 partition (Anticosti-ACQ implementation and sign-off, section 4).
 
 ## Block diagram
