@@ -307,13 +307,14 @@ entry and record writing continues, so no record is lost or duplicated.
 
 Writing CAP_CTRL with START set starts capture in the mode given by MODE in
 the same write. While the ``clk`` side of the sample FIFO is in reset, the
-register port refuses such a write: it is answered with SLVERR and ignored
-whole, MODE included, and software writes it again. After rst_n alone the
-refusal lasts until the FIFO's reset handshake ends, at most eight ``fe_clk``
-periods after rst_n rises. After a front-end reset it lasts while fe_rst_n is
-low and at most six ``fe_clk`` periods after it rises. A CAP_CTRL write
-without START is never refused, and a refused write holds no other access
-back. Continuous capture runs until stopped. One-shot capture takes K blocks and
+register port answers such a write with SLVERR and ignores it whole, MODE
+included, and software writes it again. After rst_n alone the refusal lasts
+until the FIFO's reset handshake ends, at most eight ``fe_clk`` periods after
+rst_n rises. A front-end reset starts it once the reset reaches the ``clk``
+domain, within one ``fe_clk`` period and three ``clk`` periods after fe_rst_n
+falls, and ends it at most six ``fe_clk`` periods after fe_rst_n rises. A
+CAP_CTRL write without START or with MODE 0 is never refused, and a refused
+write holds no other access back. Continuous capture runs until stopped. One-shot capture takes K blocks and
 then stops with CAPTURE_DONE, K being the value of CAP_BLOCKS at the START
 write. The blocks are counted from the last start or restart
 (section 8.4), so the window then holds the K blocks. Writing MODE 0 (stop)
@@ -447,8 +448,8 @@ Table 8 gives the outcome where two requests meet on one resource.
    RES_CONS write while the ring is full       The waiting record is written once space is seen
    Ring base or size write while enabled       Ignored
    Capture START while capture runs            Restart at the next aligned block, earlier epochs dropped
-   Capture START while the sample FIFO is in   Ignored with SLVERR until the FIFO's clk side leaves reset
-   reset                                       (section 8.1)
+   Capture START while the clk side of the     Ignored with SLVERR until that side leaves reset
+   sample FIFO is in reset                     (section 8.1)
    Capture START and the start of a front-end  A front-end reset while capture runs, with CAPTURE_GAP
    reset                                       (section 10)
    ==========================================  ============================================================

@@ -22,6 +22,7 @@ module aq_host_chk
     input logic                    m_axi_rlast,
     input logic                    s_axil_bvalid,
     input logic                    s_axil_bready,
+    input logic [             1:0] s_axil_bresp,
     input logic                    s_axil_rvalid,
     input logic                    s_axil_rready,
     input logic [RING_INDEX_W-1:0] res_prod,
@@ -29,7 +30,12 @@ module aq_host_chk
     input logic                    ring_full,
     input logic                    record_busy,
     input logic                    halted,
-    input logic                    resume
+    input logic                    resume,
+    input logic                    write_fire,
+    input logic                    start_refused,
+    input logic [             1:0] cap_mode,
+    input logic                    cap_start,
+    input logic                    cap_start_ready
 );
 
   localparam int PAGE_BYTES = 4096;
@@ -104,6 +110,24 @@ module aq_host_chk
   assert property (@(posedge clk) disable iff (!rst_n)
     s_axil_rvalid && !s_axil_rready |=> s_axil_rvalid);
 
+  b_resp_held :
+  assert property (@(posedge clk) disable iff (!rst_n) s_axil_bvalid && !s_axil_bready |=> $stable(
+      s_axil_bresp
+  ));
+
+  // ---------------------------------------------------------------------------
+  // Capture START
+  // ---------------------------------------------------------------------------
+  start_only_when_ready :
+  assert property (@(posedge clk) disable iff (!rst_n) cap_start |-> $past(cap_start_ready));
+
+  refused_start_ignored :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    write_fire && start_refused |=>
+      s_axil_bvalid && s_axil_bresp == 2'b10 && !cap_start && $stable(
+      cap_mode
+  ));
+
   // ---------------------------------------------------------------------------
   // Result ring
   // ---------------------------------------------------------------------------
@@ -130,32 +154,41 @@ module aq_host_chk
   cp_host_record_error_then_resume :
   cover property (@(posedge clk) disable iff (!rst_n) halted && resume);
 
+  cp_host_start_refused :
+  cover property (@(posedge clk) disable iff (!rst_n) write_fire && start_refused);
+
 endmodule
 
 bind aq_host aq_host_chk u_host_chk (
-    .clk          (clk),
-    .rst_n        (rst_n),
-    .m_axi_awvalid(m_axi_awvalid),
-    .m_axi_awready(m_axi_awready),
-    .m_axi_awaddr (m_axi_awaddr),
-    .m_axi_awlen  (m_axi_awlen),
-    .m_axi_wvalid (m_axi_wvalid),
-    .m_axi_wready (m_axi_wready),
-    .m_axi_arvalid(m_axi_arvalid),
-    .m_axi_arready(m_axi_arready),
-    .m_axi_araddr (m_axi_araddr),
-    .m_axi_arlen  (m_axi_arlen),
-    .m_axi_rvalid (m_axi_rvalid),
-    .m_axi_rready (m_axi_rready),
-    .m_axi_rlast  (m_axi_rlast),
-    .s_axil_bvalid(s_axil_bvalid),
-    .s_axil_bready(s_axil_bready),
-    .s_axil_rvalid(s_axil_rvalid),
-    .s_axil_rready(s_axil_rready),
-    .res_prod     (res_prod),
-    .res_size     (res_size),
-    .ring_full    (u_record.ring_full),
-    .record_busy  (u_record.busy),
-    .halted       (halted),
-    .resume       (resume)
+    .clk            (clk),
+    .rst_n          (rst_n),
+    .m_axi_awvalid  (m_axi_awvalid),
+    .m_axi_awready  (m_axi_awready),
+    .m_axi_awaddr   (m_axi_awaddr),
+    .m_axi_awlen    (m_axi_awlen),
+    .m_axi_wvalid   (m_axi_wvalid),
+    .m_axi_wready   (m_axi_wready),
+    .m_axi_arvalid  (m_axi_arvalid),
+    .m_axi_arready  (m_axi_arready),
+    .m_axi_araddr   (m_axi_araddr),
+    .m_axi_arlen    (m_axi_arlen),
+    .m_axi_rvalid   (m_axi_rvalid),
+    .m_axi_rready   (m_axi_rready),
+    .m_axi_rlast    (m_axi_rlast),
+    .s_axil_bvalid  (s_axil_bvalid),
+    .s_axil_bready  (s_axil_bready),
+    .s_axil_bresp   (s_axil_bresp),
+    .s_axil_rvalid  (s_axil_rvalid),
+    .s_axil_rready  (s_axil_rready),
+    .res_prod       (res_prod),
+    .res_size       (res_size),
+    .ring_full      (u_record.ring_full),
+    .record_busy    (u_record.busy),
+    .halted         (halted),
+    .resume         (resume),
+    .write_fire     (u_regs.write_fire),
+    .start_refused  (u_regs.start_refused),
+    .cap_mode       (u_regs.cap_mode),
+    .cap_start      (cap.start),
+    .cap_start_ready(cap.start_ready)
 );

@@ -128,14 +128,14 @@ module aq_host_regs
   // the abort, and no other access is accepted in between, so that a read of
   // ABORT_SEQ or IRQ_STATUS after the response sees the outcome.
   //
-  // A capture START while the sample FIFO is in reset is refused: the write
-  // is ignored with SLVERR, because the front end could not open the stream
-  // at the sample that the START names. The refusal only gates registers, so
-  // no address decode reaches the ready outputs, and the port never waits on
-  // the front end.
+  // A capture START is ignored with SLVERR while the clk side of the sample
+  // FIFO is in reset, because after rst_n the packer would open the stream
+  // late. The refusal gates registers only, so no address decode reaches the
+  // ready outputs and the port never waits on the front end.
   assign write_fire = active && s_axil_awvalid && s_axil_wvalid && !s_axil_bvalid && !abort_wait;
   assign read_fire = active && s_axil_arvalid && !s_axil_rvalid && !write_fire && !abort_wait;
-  assign start_refused = write_addr == REG_CAP_CTRL && s_axil_wdata[4] && !cap.start_ready;
+  assign start_refused = write_addr == REG_CAP_CTRL && s_axil_wdata[4] &&
+      s_axil_wdata[1:0] != CAP_STOP && !cap.start_ready;
   assign s_axil_awready = write_fire;
   assign s_axil_wready = write_fire;
   assign s_axil_arready = read_fire;
