@@ -327,16 +327,45 @@ class PollNow:
         self.reads = int(fields[7])
 
 
-class TimedWrite:
+class TimedAttempt:
+    # One attempt of a timed write: offered, accepted and answered clocks, response
     def __init__(self, fields):
+        self.issued = int(fields[1])
+        self.accepted = int(fields[2])
+        self.answered = int(fields[3])
+        self.resp = int(fields[4])
+
+
+class TimedWrite:
+    # A write repeated after SLVERR, its attempts, the sample logged after the
+    # acceptance of its OKAY attempt, and the probe read beside it
+    SLVERR = 2
+
+    def __init__(self, fields, attempts, edge):
         self.issued = int(fields[1])
         self.accepted = int(fields[2])
         self.addr = int(fields[3], 16)
         self.data = int(fields[4], 16)
-        self.probe_accepted = int(fields[5])
-        self.probe_answered = int(fields[6])
-        self.probed = fields[7] == "1"
-        self.probe_data = int(fields[8], 16)
+        self.okay = fields[5] == "1"
+        self.probe_offered = int(fields[6])
+        self.probe_accepted = int(fields[7])
+        self.probe_answered = int(fields[8])
+        self.probed = fields[9] == "1"
+        self.probe_data = int(fields[10], 16)
+        self.attempts = attempts
+        self.refused = [a for a in attempts if a.resp == self.SLVERR]
+        self.edge = edge
+
+
+class LoggedWrite:
+    # Write of any response, response 4 when a reset cut it short
+    def __init__(self, fields):
+        self.issued = int(fields[1])
+        self.accepted = int(fields[2])
+        self.answered = int(fields[3])
+        self.addr = int(fields[4], 16)
+        self.data = int(fields[5], 16)
+        self.resp = int(fields[6])
 
 
 class SimLog:
@@ -357,12 +386,19 @@ class SimLog:
         self.fe_edges = []
         self.polls_now = []
         self.timed_writes = []
+        self.logged_writes = []
+        self._attempts = []
+        self._edge = None
         self.stalls = {}
         self.done = None
         self.unparsed = []
         with open(path, errors="replace") as handle:
             for line in handle:
                 self._parse(line.rstrip("\n"))
+
+        # Attempts of a timed write whose summary line never came
+        self.unparsed += ["WRTRY %d %d %d %d" % (a.issued, a.accepted, a.answered, a.resp)
+                          for a in self._attempts]
         for burst in self.writes:
             for response in self.responses:
                 if response[1] == burst.addr and response[0] >= burst.cycle \
@@ -409,11 +445,18 @@ class SimLog:
         elif kind == "FELAST":
             self.fe_last.append(FrontEndLast(fields))
         elif kind == "FEEDGE":
-            self.fe_edges.append(FrontEndEdge(fields))
+            self._edge = FrontEndEdge(fields)
+            self.fe_edges.append(self._edge)
         elif kind == "POLLNOW":
             self.polls_now.append(PollNow(fields))
+        elif kind == "WRTRY":
+            self._attempts.append(TimedAttempt(fields))
         elif kind == "WRTIMED":
-            self.timed_writes.append(TimedWrite(fields))
+            self.timed_writes.append(TimedWrite(fields, self._attempts, self._edge))
+            self._attempts = []
+            self._edge = None
+        elif kind == "WRLOG":
+            self.logged_writes.append(LoggedWrite(fields))
         elif kind == "STALL" and len(fields) == 5 and fields[3].isdigit() \
                 and fields[4].isdigit():
             self.stalls[(fields[1], fields[2])] = (int(fields[3]), int(fields[4]))

@@ -220,6 +220,12 @@ class Host:
             self.cmd("RDR", reg, expect, mask, resp)
         self.spend(40)
 
+    # Write of any response, logged with its clocks. Returns the index of its WRLOG line.
+    def write_logged(self, reg, value):
+        self.cmd("WRLOG", reg, value)
+        self.spend(40)
+        return self.count("WRLOG") - 1
+
     def log_read(self, reg):
         self.cmd("RDL", reg)
         self.spend(40)
@@ -234,8 +240,9 @@ class Host:
         self.spend(timeout)
         return self.count("POLLNOW") - 1
 
-    # Write that the engine may hold for up to limit clocks, logging the sample at
-    # the given fe_clk edge after its acceptance, with an optional probe read beside it
+    # Write repeated after every SLVERR until OKAY, within limit clocks, logging the
+    # sample at the given fe_clk edge after the acceptance of the OKAY attempt,
+    # with an optional probe read beside it
     def write_timed(self, reg, value, limit, edges, probe=None):
         self.cmd("WRTIMED", reg, value, limit, edges, 0x1000 if probe is None else probe)
         self.spend(limit + 100)

@@ -19,12 +19,14 @@ module tb_top
 
   localparam int POINTS = WIDEBAND ? 20000 : 5000;
   localparam int INITIAL_RESET_CYCLES = 16;
+  localparam int RESET_SETTLE_EDGES = 9;
   localparam int AXIL_TIMEOUT = 2000;
   localparam int POLL_GAP = 24;
 
   // irq may follow IRQ_STATUS and IRQ_ENABLE through a few registers
   localparam int IRQ_LATENCY = 16;
   localparam logic [1:0] OKAY = 2'b00;
+  localparam logic [1:0] SLVERR = 2'b10;
 
   // ---------------------------------------------------------------------------
   // Clocks and resets
@@ -342,9 +344,12 @@ module tb_top
   // ---------------------------------------------------------------------------
   // Register driver
   // ---------------------------------------------------------------------------
-  // Clocks a write may wait for AWREADY and WREADY, raised by WRTIMED for a
-  // write that the register port may hold
+  // Clocks a write may wait for AWREADY and WREADY, set by WRTIMED to what is
+  // left of its own limit
   int unsigned write_accept_limit = AXIL_TIMEOUT;
+
+  // Simulation time of the clk edge that accepted the latest write
+  longint unsigned write_accept_time = 0;
 
   task automatic axil_write(input logic [AXIL_ADDR_W-1:0] addr, input logic [31:0] data,
                             input bit skew, output logic [1:0] resp, output bit aborted,
@@ -390,6 +395,7 @@ module tb_top
       end
     end
     done_cycle = cycle;
+    write_accept_time = $time;
     drv_awvalid <= 1'b0;
     drv_wvalid  <= 1'b0;
 
@@ -473,39 +479,53 @@ module tb_top
   endtask
 
   // ---------------------------------------------------------------------------
-  // Sample after a timed write
+  // Samples after a timed write
   // ---------------------------------------------------------------------------
   localparam int PROBE_DELAY = 4;
 
-  // Waits for the next write's AW and W handshakes, seen as the register
-  // driver sees them, then logs the sample presented at the given fe_clk edge.
-  // An fe_clk edge at the very time of the accepting clk edge is not after it.
-  task automatic sample_after_accept(input int unsigned edges);
-    bit aw_done;
-    bit w_done;
-    int unsigned seen;
-    longint unsigned accept_cycle;
-    time accept_time;
-    aw_done = 1'b0;
-    w_done  = 1'b0;
-    while (!(aw_done && w_done)) begin
-      @(posedge clk);
-      if (!rst_n) return;
-      if (s_axil_awvalid && s_axil_awready) aw_done = 1'b1;
-      if (s_axil_wvalid && s_axil_wready) w_done = 1'b1;
-    end
-    accept_cycle = cycle;
+  typedef struct {
+    longint unsigned at;
+    longint unsigned cycle;
+    logic valid;
+    int file;
+    longint index;
+  } fe_edge_t;
 
-    // The edges count from the clk edge after the accepting one
-    @(posedge clk);
-    accept_time = $time;
-    seen = 0;
-    while (seen < edges) begin
-      @(posedge fe_clk);
-      if ($time > accept_time) seen++;
+  // Rising edges of fe_clk while a timed write is open, with the sample on the
+  // pins. The attempt that gets OKAY is known only at its response, after the
+  // edges counted from its acceptance may have passed.
+  fe_edge_t timed_edges[$];
+  bit timed_edges_open = 1'b0;
+
+  always @(posedge fe_clk) begin
+    if (timed_edges_open)
+      timed_edges.push_back('{$time, cycle, fe_valid, front_end.presented_file,
+                            front_end.presented_index});
+  end
+
+  // Logs the sample at the given rising edge of fe_clk after the clk edge that
+  // follows the accepting one. An fe_clk edge at the very time of that clk
+  // edge is not after it.
+  task automatic sample_after_accept(input longint unsigned accept_cycle,
+                                     input longint unsigned accept_time, input int unsigned edges);
+    longint unsigned after;
+    int unsigned seen;
+    int found;
+    after = accept_time + 2 * longint'(clk_half_ps);
+    found = -1;
+    while (found < 0) begin
+      seen = 0;
+      foreach (timed_edges[k]) begin
+        if (timed_edges[k].at > after) seen++;
+        if (seen == edges) begin
+          found = k;
+          break;
+        end
+      end
+      if (found < 0) @(negedge fe_clk);
     end
-    $fwrite(log_fd, "FEEDGE %0d %0d %0d %0d %0d %0d\n", accept_cycle, cycle, edges, fe_valid,
-            front_end.presented_file, front_end.presented_index);
+    $fwrite(log_fd, "FEEDGE %0d %0d %0d %0d %0d %0d\n", accept_cycle, timed_edges[found].cycle,
+            edges, timed_edges[found].valid, timed_edges[found].file, timed_edges[found].index);
   endtask
 
   // ---------------------------------------------------------------------------
@@ -603,6 +623,20 @@ module tb_top
           b = argument(op);
           c = argument(op);
           write_register(a[11:0], b[31:0], c[1:0]);
+        end
+        // Write of any response, logged with its issue, acceptance and response clocks
+        "WRLOG": begin
+          logic [1:0] resp;
+          bit aborted;
+          longint unsigned issue_cycle;
+          longint unsigned accept_cycle;
+          a = argument(op);
+          b = argument(op);
+          issue_cycle = cycle;
+          axil_write(a[11:0], b[31:0], 1'b1, resp, aborted, accept_cycle);
+          if (aborted) fail($sformatf("logged write %03x <- %08x cut short", a[11:0], b[31:0]));
+          $fwrite(log_fd, "WRLOG %0d %0d %0d %03x %08x %0d\n", issue_cycle, accept_cycle, cycle,
+                  a[11:0], b[31:0], aborted ? 4 : resp);
         end
         "RD": begin
           a = argument(op);
@@ -724,20 +758,26 @@ module tb_top
                   cycle, a[11:0], data, matched, reads);
         end
 
-        // Write that the register port may hold, with its own acceptance limit.
-        // The log gives the clock that accepted it (the later of the AW and W
-        // handshakes) and the sample on the front-end pins at the given rising
-        // edge of fe_clk after the clk edge that follows that clock. A probe
-        // read of another register starts a few clocks after the write, unless
-        // its address is above 12 bits.
+        // Write that the register port may refuse, written again after every
+        // SLVERR until it gets OKAY within the clock limit. Each attempt logs
+        // its issue, acceptance (the later of the AW and W handshakes) and
+        // response clocks. FEEDGE gives the sample at the given rising edge of
+        // fe_clk after the clk edge that follows the acceptance of the OKAY
+        // attempt. A probe read of another register is offered a few clocks
+        // after the first attempt, unless its address is above 12 bits.
         "WRTIMED": begin
           logic [1:0] write_resp;
           logic [1:0] read_resp;
           logic [31:0] data;
           bit write_aborted;
           bit read_aborted;
+          bit accepted;
+          int unsigned refused;
           longint unsigned issue_cycle;
+          longint unsigned deadline;
           longint unsigned write_cycle;
+          longint unsigned accept_time;
+          longint unsigned read_offered;
           longint unsigned read_cycle;
           longint unsigned read_done;
           a = argument(op);
@@ -746,32 +786,70 @@ module tb_top
           d = argument(op);
           e = argument(op);
           issue_cycle = cycle;
+          deadline = cycle + c;
+          write_resp = 2'bxx;
+          write_aborted = 1'b0;
+          write_cycle = 0;
+          accept_time = 0;
+          accepted = 1'b0;
+          refused = 0;
+          read_offered = 0;
           read_cycle = 0;
           read_done = 0;
           data = '0;
           read_resp = OKAY;
           read_aborted = 1'b0;
-          write_accept_limit = 32'(c);
+          timed_edges.delete();
+          timed_edges_open = 1'b1;
           fork
-            sample_after_accept(32'(d));
-          join_none
-          fork
-            axil_write(a[11:0], b[31:0], 1'b1, write_resp, write_aborted, write_cycle);
+            begin
+              forever begin
+                longint unsigned try_issue;
+                longint unsigned try_accept;
+                try_issue = cycle;
+                write_accept_limit = deadline > cycle ? 32'(deadline - cycle) : 1;
+                axil_write(a[11:0], b[31:0], 1'b1, write_resp, write_aborted, try_accept);
+                if (write_aborted) break;
+                $fwrite(log_fd, "WRTRY %0d %0d %0d %0d\n", try_issue, try_accept, cycle,
+                        write_resp);
+                if (write_resp == OKAY) begin
+                  accepted = 1'b1;
+                  write_cycle = try_accept;
+                  accept_time = write_accept_time;
+                  break;
+                end
+                if (write_resp != SLVERR) break;
+                refused++;
+                if (cycle >= deadline) break;
+              end
+            end
             if (e <= 64'hFFF) begin
               repeat (PROBE_DELAY) @(posedge clk);
+              read_offered = cycle;
               axil_read(e[11:0], 1'b0, data, read_resp, read_aborted, read_cycle);
               read_done = cycle;
             end
           join
           write_accept_limit = AXIL_TIMEOUT;
           if (write_aborted) fail($sformatf("timed write %03x <- %08x cut short", a[11:0], b[31:0]));
-          else if (write_resp != OKAY)
-            fail($sformatf("timed write %03x <- %08x response %0d", a[11:0], b[31:0], write_resp));
+          else if (!accepted)
+            fail($sformatf(
+                 "timed write %03x <- %08x not answered OKAY in %0d clocks (%0d refused, then %0d)",
+                 a[11:0],
+                 b[31:0],
+                 c,
+                 refused,
+                 write_resp
+                 ));
           if (read_aborted || read_resp != OKAY)
             fail($sformatf("probe read of %03x beside a timed write cut short or not OKAY",
                            e[11:0]));
-          $fwrite(log_fd, "WRTIMED %0d %0d %03x %08x %0d %0d %0d %08x\n", issue_cycle,
-                  write_cycle, a[11:0], b[31:0], read_cycle, read_done, e <= 64'hFFF, data);
+          if (accepted) sample_after_accept(write_cycle, accept_time, 32'(d));
+          timed_edges_open = 1'b0;
+          timed_edges.delete();
+          $fwrite(log_fd, "WRTIMED %0d %0d %03x %08x %0d %0d %0d %0d %0d %08x\n", issue_cycle,
+                  write_cycle, a[11:0], b[31:0], accepted, read_offered, read_cycle, read_done,
+                  e <= 64'hFFF, data);
         end
 
         // Time and interrupt
@@ -1087,9 +1165,11 @@ module tb_top
     rst_n <= 1'b1;
     @(posedge clk);
 
-    // Both domains leave reset before the first command
+    // Both domains leave reset before the first command. The sample FIFO can
+    // refuse a capture START for eight fe_clk periods after the later of the
+    // two resets rises, so nine rising edges are awaited.
     while (!fe_rst_n) @(posedge clk);
-    repeat (4) @(posedge fe_clk);
+    repeat (RESET_SETTLE_EDGES) @(posedge fe_clk);
     @(posedge clk);
 
     if (cmd_fd != 0) run_commands();

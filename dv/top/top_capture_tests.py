@@ -60,15 +60,38 @@ PLAY_EDGE_AFTER_FE_RESET = 2
 RESET_CLOCKS = 4
 RESET_LEAD = 300
 
-# fe_clk periods that the testbench lets a START write wait for acceptance,
+# fe_clk periods that the testbench lets a START be written again after SLVERR,
 # past the end of any front-end reset
-START_HOLD_LIMIT = 64
+START_RETRY_LIMIT = 64
+
+# The START is refused at most this many fe_clk periods after rst_n rises, and
+# after fe_rst_n rises
+REFUSAL_AFTER_RESET = 8
+REFUSAL_AFTER_FE_RESET = 6
+
+# Clocks from offering a register access to its response that count as no
+# hold. The driver adds up to 2 clocks before AWVALID and WVALID and 3 before
+# BREADY, which leaves 7 clocks for the register port's own latency. The
+# specification gives no figure for it.
+ANSWER_CLOCKS = 12
+
+# Time of one retry. A refusal can end just after an attempt is accepted. That
+# attempt is answered SLVERR within ANSWER_CLOCKS of being offered, the next is
+# offered in the clock of that response, and it is accepted within
+# ANSWER_CLOCKS again, so the OKAY acceptance can come two answers after the
+# refusal ends.
+RETRY_CLOCKS = 2 * ANSWER_CLOCKS
 
 # Front-end half period of eight clk periods, so no fe_clk edge meets a clk edge
 FE_EIGHT_CLK_HALF_PS = 6664
 
-# fe_clk cycles of the front-end reset that a START is written into
-START_FE_RESET_EDGES = 24
+# fe_clk cycles of the front-end reset that a START is written into, and the
+# fe_clk periods into it at which the accesses begin
+START_FE_RESET_EDGES = 40
+START_FE_RESET_LEAD = 4
+
+# CAP_CTRL bits that read back
+CAP_CTRL_READ = 0x13
 
 
 # -----------------------------------------------------------------------------
@@ -627,10 +650,10 @@ def place_stream(case, outcome, timed, file, values, epoch, jobs, not_before=0):
     # the first sample that a front-end reset lets through, whichever is later
     log = case.log
     n = case.build.points
-    if timed >= len(log.fe_edges):
+    edge = log.timed_writes[timed].edge if timed < len(log.timed_writes) else None
+    if edge is None:
         outcome.fail("no log line of the sample at fe_clk edge %d after the START" % START_EDGE)
         return []
-    edge = log.fe_edges[timed]
     first = edge.index
     if first < not_before:
         outcome.note("%s: fe_clk edge %d after the START comes before the first edge that "
@@ -649,22 +672,70 @@ def place_stream(case, outcome, timed, file, values, epoch, jobs, not_before=0):
     case.host.epochs[epoch] = block
     for job in jobs:
         job.blocks = [block]
-    outcome.note("%s: START accepted at cycle %d, sample 0 is sample %d of the stream" % (
-        case.name, edge.accept, first))
+    outcome.note("%s: START accepted with OKAY at cycle %d, sample 0 is sample %d of the "
+                 "stream" % (case.name, edge.accept, first))
     return jobs
 
 
-def check_probe(outcome, write):
-    # The register port accepts no other access while a START write waits
-    held = write.accepted - write.issued
+def check_refusals(base, outcome, write, rise, bound, period):
+    # Every attempt answered at once, SLVERR only within the bound after the
+    # reset rises, and the OKAY attempt accepted within it and one retry
+    if not write.okay or not write.attempts:
+        outcome.fail("START at cycle %d never answered OKAY" % write.issued)
+        return False
+    last = write.attempts[-1]
+    if last.resp != base.OKAY or last.accepted != write.accepted:
+        outcome.fail("the last START attempt (response %d at cycle %d) is not the OKAY one "
+                     "at %d" % (last.resp, last.answered, write.accepted))
+    for attempt in write.attempts[:-1]:
+        if attempt.resp != base.SLVERR:
+            outcome.fail("START attempt at cycle %d answered %d before the OKAY one" % (
+                attempt.issued, attempt.resp))
+    slow = [a for a in write.attempts if a.answered - a.issued > ANSWER_CLOCKS]
+    for attempt in slow[:5]:
+        outcome.fail("START attempt offered at cycle %d accepted at %d and answered %d at %d, "
+                     "%d clk, above %d" % (attempt.issued, attempt.accepted, attempt.resp,
+                                           attempt.answered, attempt.answered - attempt.issued,
+                                           ANSWER_CLOCKS))
+    limit = rise + bound * period
+    late = [a for a in write.refused if a.accepted > limit]
+    for attempt in late[:5]:
+        outcome.fail("START attempt accepted at cycle %d refused, %.1f fe_clk periods after "
+                     "the reset rose, above %d" % (attempt.accepted,
+                                                   (attempt.accepted - rise) / period, bound))
+    if write.accepted > limit + RETRY_CLOCKS:
+        outcome.fail("START accepted with OKAY %d clk after the reset rose, above %d fe_clk "
+                     "periods and one retry (%.0f clk)" % (write.accepted - rise, bound,
+                                                            bound * period + RETRY_CLOCKS))
+    return True
+
+
+def check_probe(base, outcome, write):
+    # A read offered beside the refused attempts is answered at once. It sees
+    # capture stopped when accepted before the START is, and running when
+    # accepted after the START's response.
     if not write.probed:
         outcome.fail("no probe read beside the START")
-    elif write.probe_accepted < write.accepted:
-        outcome.fail("probe read accepted at cycle %d while the START waited until %d" % (
-            write.probe_accepted, write.accepted))
-    else:
-        outcome.note("START waited %d clk, probe read accepted at cycle %d after it" % (
-            held, write.probe_accepted))
+        return
+    waited = write.probe_accepted - write.probe_offered
+    answered = write.probe_answered - write.probe_offered
+    if waited > ANSWER_CLOCKS or answered > ANSWER_CLOCKS:
+        outcome.fail("probe read offered at cycle %d accepted %d clk and answered %d clk later, "
+                     "above %d" % (write.probe_offered, waited, answered, ANSWER_CLOCKS))
+    running = write.probe_data & base.CAPTURE_RUNNING
+    if not write.okay:
+        return
+    if write.probe_accepted < write.accepted and running:
+        outcome.fail("probe read accepted at cycle %d, before the START was accepted at %d, "
+                     "shows CAPTURE_RUNNING" % (write.probe_accepted, write.accepted))
+    elif write.probe_accepted > write.attempts[-1].answered and not running:
+        outcome.fail("probe read accepted at cycle %d, after the START was answered OKAY at "
+                     "%d, shows capture stopped" % (write.probe_accepted,
+                                                     write.attempts[-1].answered))
+    outcome.note("probe read of STATUS offered at cycle %d, accepted %d clk later, %s the "
+                 "OKAY attempt" % (write.probe_offered, waited,
+                                   "before" if write.probe_accepted < write.accepted
+                                   else "after"))
 
 
 def start_one_shot(base, case, file, values, limit, not_before=0):
@@ -692,6 +763,15 @@ def start_one_shot(base, case, file, values, limit, not_before=0):
     return timed, jobs[0]
 
 
+def note_record(outcome, job):
+    if job.record is not None and job.result is not None:
+        outcome.figure("start_record %s PEAK_INDEX %d, model %d for sample 0 of the "
+                       "specification" % (outcome.name, job.record.peak_index,
+                                          job.result.peak_index))
+    else:
+        outcome.fail("no record of the job on the captured block to compare")
+
+
 def test_capture_start_reset(base, ctx, name, wideband, fe_half_ps):
     scenario = base.scenario
     outcome = base.Outcome(name)
@@ -710,7 +790,7 @@ def test_capture_start_reset(base, ctx, name, wideband, fe_half_ps):
     # rst_n in mid-block, with a read and a write in its first clock
     host.reset_with_requests(RESET_CLOCKS, base.IRQ_ENABLE, base.IRQ_CAPTURE_DONE)
     host.write(base.CAP_BLOCKS, 1)
-    timed, job = start_one_shot(base, case, file, values, int(START_HOLD_LIMIT * period))
+    timed, job = start_one_shot(base, case, file, values, int(START_RETRY_LIMIT * period))
     case.run(outcome)
     if case.log is None:
         return outcome
@@ -721,16 +801,39 @@ def test_capture_start_reset(base, ctx, name, wideband, fe_half_ps):
     if not rises or timed >= len(log.timed_writes):
         outcome.fail("no log of the reset or of the START")
         return outcome
+    rise = rises[-1]
     write = log.timed_writes[timed]
-    outcome.figure("start_accept %s %s presented %d clk after rst_n rose, accepted %d clk "
-                   "(%.1f fe_clk periods) after it" % (
-                       build.name, name, write.issued - rises[-1],
-                       write.accepted - rises[-1], (write.accepted - rises[-1]) / period))
-    check_probe(outcome, write)
-    if job.record is not None and job.result is not None:
-        outcome.note("record PEAK_INDEX %d, model %d for sample 0 of the specification" % (
-            job.record.peak_index, job.result.peak_index))
+    if check_refusals(base, outcome, write, rise, REFUSAL_AFTER_RESET, period):
+        refused = write.refused
+        outcome.figure("start_accept %s %s offered %d clk after rst_n rose, refused %d times "
+                       "(last accepted %s clk after it), accepted with OKAY %d clk (%.1f fe_clk "
+                       "periods) after it" % (
+                           build.name, name, write.issued - rise, len(refused),
+                           refused[-1].accepted - rise if refused else "none",
+                           write.accepted - rise, (write.accepted - rise) / period))
+        if refused:
+            outcome.figure("start_refusal %s answered in %d to %d clk" % (
+                name, min(a.answered - a.issued for a in refused),
+                max(a.answered - a.issued for a in refused)))
+    check_probe(base, outcome, write)
+    note_record(outcome, job)
     return outcome
+
+
+def check_logged(base, outcome, log, index, resp, rise, label):
+    # One write during the front-end reset, answered at once with the given response
+    if index >= len(log.logged_writes):
+        outcome.fail("no log of the %s" % label)
+        return
+    write = log.logged_writes[index]
+    if write.resp != resp:
+        outcome.fail("%s answered %d, expected %d" % (label, write.resp, resp))
+    if write.answered - write.issued > ANSWER_CLOCKS:
+        outcome.fail("%s offered at cycle %d answered %d clk later, above %d" % (
+            label, write.issued, write.answered - write.issued, ANSWER_CLOCKS))
+    if write.answered >= rise:
+        outcome.fail("%s answered at cycle %d, not while fe_rst_n was low (it rose at %d)" % (
+            label, write.answered, rise))
 
 
 def test_capture_start_fe_reset(base, ctx):
@@ -745,13 +848,26 @@ def test_capture_start_fe_reset(base, ctx):
     file = host.add_samples(values)
     host.write(base.CAP_BLOCKS, 1)
 
-    # fe_rst_n with junk offered, then samples at every edge. The START goes
-    # in while fe_rst_n is low.
+    # fe_rst_n with junk offered, then samples at every edge
     host.cmd("FERST", START_FE_RESET_EDGES, 1)
     host.play(file)
-    host.wait(int(4 * period))
+    host.wait(int(START_FE_RESET_LEAD * period))
+
+    # While fe_rst_n is low a START is refused and changes nothing, and writes
+    # of MODE alone are taken
+    mode_one = host.write_logged(base.CAP_CTRL, base.CAP_CONTINUOUS)
+    host.read(base.CAP_CTRL, base.CAP_CONTINUOUS, CAP_CTRL_READ)
+    refused = host.write_logged(base.CAP_CTRL, base.CAP_START | base.CAP_ONE_SHOT)
+    host.read(base.CAP_CTRL, base.CAP_CONTINUOUS, CAP_CTRL_READ)
+    host.read(base.STATUS, 0, base.CAPTURE_RUNNING)
+    mode_zero = host.write_logged(base.CAP_CTRL, base.CAP_STOP)
+    host.read(base.CAP_CTRL, base.CAP_STOP, CAP_CTRL_READ)
+    host.read(base.STATUS, 0, base.CAPTURE_RUNNING)
+    done = host.mark()
+
+    # The START again, written until it is taken after the reset
     timed, job = start_one_shot(base, case, file, values,
-                                int((START_FE_RESET_EDGES + START_HOLD_LIMIT) * period),
+                                int((START_FE_RESET_EDGES + START_RETRY_LIMIT) * period),
                                 FIRST_EDGE_AFTER_FE_RESET - PLAY_EDGE_AFTER_FE_RESET)
     host.read(base.IRQ_STATUS, 0, base.IRQ_CAPTURE_GAP | base.IRQ_CAPTURE_OVERFLOW)
     case.run(outcome)
@@ -765,21 +881,42 @@ def test_capture_start_fe_reset(base, ctx):
     if len(falls) != 1 or len(rises) != 1 or timed >= len(log.timed_writes):
         outcome.fail("no log of the front-end reset or of the START")
         return outcome
+    fall = falls[0]
+    rise = rises[0]
+    check_logged(base, outcome, log, mode_one, base.OKAY, rise, "MODE 1 write")
+    check_logged(base, outcome, log, refused, base.SLVERR, rise, "START write")
+    check_logged(base, outcome, log, mode_zero, base.OKAY, rise, "MODE 0 write")
+    if done not in log.marks or not fall < log.marks[done] < rise:
+        outcome.fail("the writes and reads of CAP_CTRL and STATUS did not all end while "
+                     "fe_rst_n was low (from %d to %d)" % (fall, rise))
+
     write = log.timed_writes[timed]
-    if not falls[0] < write.issued < rises[0]:
-        outcome.fail("START presented at cycle %d, outside fe_rst_n low from %d to %d" % (
-            write.issued, falls[0], rises[0]))
-    if write.accepted <= rises[0]:
-        outcome.fail("START accepted at cycle %d while fe_rst_n was low (it rose at %d)" % (
-            write.accepted, rises[0]))
-    outcome.figure("start_accept %s %s presented %d clk before fe_rst_n rose, accepted %d clk "
-                   "(%.1f fe_clk periods) after it" % (
-                       build.name, name, rises[0] - write.issued, write.accepted - rises[0],
-                       (write.accepted - rises[0]) / period))
-    check_probe(outcome, write)
-    if job.record is not None and job.result is not None:
-        outcome.note("record PEAK_INDEX %d, model %d for sample 0 of the specification" % (
-            job.record.peak_index, job.result.peak_index))
+    if not fall < write.issued < rise:
+        outcome.fail("START offered at cycle %d, outside fe_rst_n low from %d to %d" % (
+            write.issued, fall, rise))
+    if write.okay and write.accepted <= rise:
+        outcome.fail("START accepted with OKAY at cycle %d while fe_rst_n was low (it rose at "
+                     "%d)" % (write.accepted, rise))
+    if check_refusals(base, outcome, write, rise, REFUSAL_AFTER_FE_RESET, period):
+        during = [a for a in write.refused if a.accepted <= rise]
+        after = [a for a in write.refused if a.accepted > rise]
+        if not during:
+            outcome.fail("no START attempt refused while fe_rst_n was low")
+        outcome.figure("start_accept %s %s offered %d clk %s fe_rst_n rose, refused %d "
+                       "times while it was low and %d times after, accepted with OKAY %d clk "
+                       "(%.1f fe_clk periods) after it" % (
+                           build.name, name, abs(rise - write.issued),
+                           "before" if write.issued < rise else "after", len(during),
+                           len(after), write.accepted - rise, (write.accepted - rise) / period))
+        if write.refused:
+            outcome.figure("start_refusal %s answered in %d to %d clk" % (
+                name, min(a.answered - a.issued for a in write.refused),
+                max(a.answered - a.issued for a in write.refused)))
+    check_probe(base, outcome, write)
+    if write.probed and write.probe_answered >= rise:
+        outcome.fail("probe read answered at cycle %d, not while fe_rst_n was low" %
+                     write.probe_answered)
+    note_record(outcome, job)
     return outcome
 
 
@@ -806,15 +943,15 @@ def tests(base):
         ("capture_start_reset",
          lambda ctx: test_capture_start_reset(base, ctx, "capture_start_reset", False,
                                               base.FE_REAL_HALF_PS[False]), False,
-         "START soon after rst_n at 5 MHz, sample 0 from the accepting clock"),
+         "START refused soon after rst_n at 5 MHz, sample 0 from the OKAY attempt"),
         ("capture_start_reset_fast",
          lambda ctx: test_capture_start_reset(base, ctx, "capture_start_reset_fast", False,
                                               FE_EIGHT_CLK_HALF_PS), False,
-         "START soon after rst_n, fe_clk at 8 clk periods"),
+         "START refused soon after rst_n, fe_clk at 8 clk periods"),
         ("wb_capture_start_reset",
          lambda ctx: test_capture_start_reset(base, ctx, "wb_capture_start_reset", True,
                                               FE_EIGHT_CLK_HALF_PS), False,
-         "wideband START soon after rst_n, fe_clk at 8 clk periods"),
+         "wideband START refused soon after rst_n, fe_clk at 8 clk periods"),
         ("capture_start_fe_reset", lambda ctx: test_capture_start_fe_reset(base, ctx), False,
-         "START written while fe_rst_n is low, held until the FIFO is out of reset"),
+         "START refused while fe_rst_n is low, MODE writes taken, START taken after it"),
     ]
