@@ -627,14 +627,22 @@ reach fails that test.
                                                                  block before
    Wideband block            wb_capture_end              WB      As capture_end_one_shot for a one-shot and for  Blocks ending on a word
    completion                                                    a stop after one block, job on the kept block
-   START after rst_n         capture_start_reset,        NB, WB  Record of a job on the one-shot block against   rst_n for 4 clocks in mid-block, START
-                             capture_start_reset_fast,           the block from sample 0 (section 6.2), read     about 8 clocks after it with samples at
-                             wb_capture_start_reset              and write in the first clock answered           every edge, fe_clk at 5 MHz and at 8 clk
-                                                                                                                 periods
-   START during fe_rst_n     capture_start_fe_reset      NB      START accepted only after fe_rst_n rises,       START presented while fe_rst_n is low,
-                                                                 record against the block from sample 0, which   read beside the held write
-                                                                 is the first sample taken after the reset, no
-                                                                 CAPTURE_GAP
+   START after rst_n         capture_start_reset,        NB, WB  Every START attempt answered within 12 clocks,  rst_n for 4 clocks in mid-block, START
+                             capture_start_reset_fast,           SLVERR only up to 8 fe_clk periods after rst_n  about 8 clocks after it with samples at
+                             wb_capture_start_reset              rises and OKAY within that and one retry (24    every edge and written again after each
+                                                                 clocks), the STATUS read beside it answered     SLVERR, fe_clk at 5 MHz and at 8 clk
+                                                                 within 12 clocks, record of a job on the        periods
+                                                                 one-shot block against the block from sample 0
+                                                                 (section 6.2), read and write in the first
+                                                                 clock answered
+   START during fe_rst_n     capture_start_fe_reset      NB      While fe_rst_n is low a START answered SLVERR   START and MODE writes from 3 fe_clk
+                                                                 within 12 clocks, CAP_CTRL keeping its MODE     periods into a front-end reset of 40
+                                                                 and CAPTURE_RUNNING 0, MODE 1 and MODE 0        periods, START written again after each
+                                                                 writes answered OKAY, the STATUS read beside    SLVERR
+                                                                 the repeated START answered, OKAY at most 6
+                                                                 fe_clk periods and one retry after fe_rst_n
+                                                                 rises, record against the block from sample 0,
+                                                                 no CAPTURE_GAP
    Zero power                zero_power                  WB      ZERO_POWER in the record, IRQ_STATUS and irq    All-zero wideband block
    Abort while waiting       abort_waiting               NB      ABORTED record and ABORT_SEQ                    Job waiting for its block
    Abort states              abort_states,               NB, WB  Idle abort dropped, aborts swept over the       Aborts inside the first descriptor read,
