@@ -93,7 +93,9 @@ a shared word, stops, STARTs and front-end resets near block ends, and found
 no wrong sample, window, pin or pointer. Cases 30 to 33 are the faults that
 the review showed. The repair of case 28 then changed from a hold of the
 register port to the refusal of a START while the sample FIFO is in reset,
-which also repairs case 30. The refusal has not been reviewed in this way.
+which also repairs case 30. The refusal was reviewed by reading the register
+file, the capture's reset path and the specification, without simulation,
+and cases 34 and 35 are what that review showed.
 
 .. table:: Table 2. Findings on later changes
 
@@ -163,4 +165,12 @@ which also repairs case 30. The refusal has not been reviewed in this way.
    33   A front-end reset sampled at the edge after a block's last sample     low       None in the RTL, because a repair would race the FIFO flush. The    None
         drops the block's cut word, so the block is lost and the restart                interface specification states it.
         keeps its epoch.
+   34   A stop written with the START bit set (CAP_CTRL = 0x10) while the     medium    Only a START with a MODE other than 0 is refused. A write without   ``capture_start_fe_reset`` (MODE 0 with
+        FIFO's clk side is in reset was refused like a START, so capture                START or with MODE 0 is always taken.                               the START bit during the reset)
+        kept running.
+   35   No assertion covered the refusal of a START.                          low       ``aq_host_chk`` checks that START reaches the capture only in the   The four START tests, with the checkers
+                                                                                        clock after ``start_ready`` was high, that a refused write is       bound
+                                                                                        answered SLVERR and changes neither MODE nor START, and that a
+                                                                                        write response is held until taken. A cover point counts refused
+                                                                                        STARTs.
    ===  ====================================================================  ========  ==================================================================  ==========================================

@@ -98,15 +98,16 @@ time-out cuts short fails, because its response was never compared.
 
 Two commands time the register port to a few clocks. A fast poll reads a
 register with no gap between reads and logs the clocks at which its last two
-reads were accepted and at which the last was answered. A timed write has its
-own limit for the AW and W handshakes and logs the clock that accepted it,
-the later of the two handshakes. It also logs the sample on the front-end
+reads were accepted and at which the last was answered. A timed write is
+written again after every SLVERR until it gets OKAY, within a clock limit of
+its own, and logs every attempt and the clock that accepted the OKAY one (the
+later of its AW and W handshakes). It also logs the sample on the front-end
 pins at a given rising edge of ``fe_clk`` after that clock, where an edge at
 the very time of the clock edge does not count, and it can run a read of
-another register beside the write. The front end logs the clock count at the
-``fe_clk`` edge that takes the last sample of every play. The register driver
-issues one write at a time and waits for its response, so a write that the
-engine holds also holds the command script.
+another register beside the write. A logged write is a single write that
+takes any response and logs its clocks. The front end logs the clock count at
+the ``fe_clk`` edge that takes the last sample of every play. The register
+driver issues one write at a time and waits for its response.
 
 The interrupt watcher logs every edge of ``irq``. A test that expects a level
 allows 16 clocks for it after the register access that changes it, because
@@ -811,10 +812,11 @@ ports. A block is complete, and EPOCH_VALID and NEWEST_EPOCH show it, within
 one ``fe_clk`` period and 8 clk periods of the ``fe_clk`` edge that takes its
 last sample, whatever follows on ``fe_valid``. A stream's sample 0 is the
 sample at the third rising edge of ``fe_clk`` after the ``clk`` edge that
-follows the one accepting the START write, or the first sample taken after a
-front-end reset when that comes later. The register port holds a START, and
-every access after it, while the ``clk`` side of the sample FIFO is in
-reset.
+follows the one accepting the START write with OKAY, or the first sample
+taken after a front-end reset when that comes later. While the ``clk`` side
+of the sample FIFO is in reset, the register port answers a START with
+SLVERR and ignores it, for at most eight ``fe_clk`` periods after rst_n rises
+and six after fe_rst_n rises.
 
 Each block is played on its own, and the fast poll (section 1) reads the
 register that shows it while it plays, STATUS for the first block of a stream
@@ -859,14 +861,25 @@ PEAK_INDEX that differs from the model's by the samples missed.
 ``wb_capture_start_reset`` (8 clk periods) hold rst_n low for 4 clocks 300
 samples into a block of continuous capture, with a read of ID and a write of
 IRQ_ENABLE in the first clock after it, and write CAP_BLOCKS and the START
-at once. ``capture_start_fe_reset`` (8 clk periods) writes the START 4
-``fe_clk`` periods into a front-end reset of 24 cycles with junk offered. It
-requires the START to be accepted after ``fe_rst_n`` rises, and no
-CAPTURE_GAP, because capture was stopped while the reset lasted. The
-testbench lets a START wait 64 ``fe_clk`` periods, past the end of any
-front-end reset, and each test prints the wait as ``start_accept``. A read
-of STATUS starts 4 clocks after the START is presented, and when the START
-waits longer the read must not be accepted before it.
+at once. Every attempt must be answered within 12 clocks of being offered,
+which allows for the driver's own delays, since the specification gives no
+register latency. No attempt accepted more than eight ``fe_clk`` periods
+after rst_n rises may be refused, and the OKAY attempt must come within that
+bound and one retry of 24 clocks. A read of STATUS starts 4 clocks after the
+START is first offered and must be answered within 12 clocks, with
+CAPTURE_RUNNING 0 when it is accepted before the OKAY attempt and 1 when it
+is accepted after its response. ``capture_start_fe_reset`` (8 clk periods)
+holds ``fe_rst_n`` low for 40 cycles with junk offered. Four periods into
+the reset it writes MODE 1 alone, a START of MODE 2 and MODE 0 with the START
+bit, each as a logged write answered within 12 clocks while ``fe_rst_n`` is
+low. The MODE writes must get OKAY and read back, and the START must get
+SLVERR and leave CAP_CTRL and CAPTURE_RUNNING as they were. The START is then
+written again until it is taken. At least one attempt must be refused while
+``fe_rst_n`` is low, the OKAY attempt must come after the rise and within six
+periods and one retry, the STATUS read must be answered while ``fe_rst_n`` is
+low, and CAPTURE_GAP must stay clear, because capture was stopped while the
+reset lasted. Each test prints its attempts as ``start_accept`` and
+``start_refusal``.
 
 The block end tests time each block by the clock that accepted the read
 that first shows it. On the present RTL the worst is 11 clk after the

@@ -509,9 +509,11 @@ def test_capture_end_one_shot(base, ctx):
     host.write(base.CAP_CTRL, base.CAP_STOP)
     host.wait_records(base.job_budget(build))
 
-    # rst_n brings the epoch counter back to 0 whatever the capture above did
+    # rst_n brings the epoch counter back to 0 whatever the capture above did.
+    # The next START waits out the refusal that follows rst_n.
     host.reset_with_requests(RESET_CLOCKS, base.IRQ_ENABLE, done)
     host.setup(irq_enable=done)
+    host.wait(int((REFUSAL_AFTER_RESET + 1) * 2.0 * FE_BLOCK_END_HALF_PS / base.CLK_PERIOD_PS))
 
     # Every later one-shot is followed by a third of a block, which a stopped
     # capture ignores. A design that needs them to complete its last block
@@ -854,13 +856,13 @@ def test_capture_start_fe_reset(base, ctx):
     host.wait(int(START_FE_RESET_LEAD * period))
 
     # While fe_rst_n is low a START is refused and changes nothing, and writes
-    # of MODE alone are taken
+    # of MODE alone, or of MODE 0 with the START bit, are taken
     mode_one = host.write_logged(base.CAP_CTRL, base.CAP_CONTINUOUS)
     host.read(base.CAP_CTRL, base.CAP_CONTINUOUS, CAP_CTRL_READ)
     refused = host.write_logged(base.CAP_CTRL, base.CAP_START | base.CAP_ONE_SHOT)
     host.read(base.CAP_CTRL, base.CAP_CONTINUOUS, CAP_CTRL_READ)
     host.read(base.STATUS, 0, base.CAPTURE_RUNNING)
-    mode_zero = host.write_logged(base.CAP_CTRL, base.CAP_STOP)
+    mode_zero = host.write_logged(base.CAP_CTRL, base.CAP_START | base.CAP_STOP)
     host.read(base.CAP_CTRL, base.CAP_STOP, CAP_CTRL_READ)
     host.read(base.STATUS, 0, base.CAPTURE_RUNNING)
     done = host.mark()
@@ -885,7 +887,7 @@ def test_capture_start_fe_reset(base, ctx):
     rise = rises[0]
     check_logged(base, outcome, log, mode_one, base.OKAY, rise, "MODE 1 write")
     check_logged(base, outcome, log, refused, base.SLVERR, rise, "START write")
-    check_logged(base, outcome, log, mode_zero, base.OKAY, rise, "MODE 0 write")
+    check_logged(base, outcome, log, mode_zero, base.OKAY, rise, "MODE 0 write with START")
     if done not in log.marks or not fall < log.marks[done] < rise:
         outcome.fail("the writes and reads of CAP_CTRL and STATUS did not all end while "
                      "fe_rst_n was low (from %d to %d)" % (fall, rise))
