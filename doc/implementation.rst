@@ -63,51 +63,55 @@ in ``SYN_PARAMS`` in the same way.
 
 Table 2 gives the figures of ``make synth`` and ``make synth SYN_BUILD=wb`` on
 the full-size designs, before placement and with ideal clocks. Both runs are
-of the RTL with the repaired capture and the START hold of the register port
-(commit ``20bd3b5``), before the generate-loop form of ``aq_mul``, which is
-proved equivalent for every parameter set of both builds (section 5) but has
-not been synthesized in ``aq_top``. Paths from the reset ports are left out
-of the setup figures, because placement buffers the reset nets.
+of the RTL with the repaired capture, the refusal of a START while the sample
+FIFO is in reset and the generate-loop form of ``aq_mul`` (commit
+``9ec89f9``). Paths from the reset ports are left out of the setup figures,
+because placement buffers the reset nets.
 
 .. table:: Table 2. Synthesis of aq_top
 
    ============================================  ==============================  ======================================  ==================
    Figure                                        Narrowband, ``make synth``      Wideband, ``make synth SYN_BUILD=wb``   Target
    ============================================  ==============================  ======================================  ==================
-   Standard cells                                374,530                         384,461                                 None
+   Standard cells                                374,295                         384,497                                 None
    Macros                                        405 (85 fakeram7_2048x39, 320   413 (90 fakeram7_2048x39, 323           None
                                                  fakeregfile_128x64)             fakeregfile_128x64)
-   Area                                          428,139 um2 (macros 377,780     447,190 um2 (macros 395,557 um2)        None
+   Area                                          428,119 um2 (macros 377,780     447,181 um2 (macros 395,557 um2)        None
                                                  um2)
-   Worst setup slack at 600 MHz                  +17.9 ps                        -29.2 ps                                0 ps or better
-   Setup TNS                                     0 ps, no failing endpoint       -29.2 ps, one failing endpoint          0 ps
+   Worst setup slack at 600 MHz                  +130.6 ps                       +117.5 ps                               0 ps or better
+   Setup TNS                                     0 ps, no failing endpoint       0 ps, no failing endpoint               0 ps
    Worst hold slack, fast corner, ideal clocks   -6.8 ps                         -6.8 ps                                 Repaired in layout
-   Synthesis run time and peak memory            53 min, 2.1 GB                  36 min, 2.3 GB                          None
+   Run time and peak memory of ``make synth``    30 min, 1.9 GB                  31 min, 2.2 GB                          None
    Clock periods, checked by the report          clk 1,666 ps, fe_clk            clk 1,666 ps, fe_clk 50,000 ps          Those of section 1
                                                  200,000 ps
    ============================================  ==============================  ======================================  ==================
 
-Run times are the wall-clock times of the flow's synthesis step on a shared
-eight-core machine. The reset ports, left out above, have a worst setup slack
-of +57.1 ps (narrowband) and +59.5 ps (wideband) before placement buffers
-their nets.
+Run times are wall-clock times on a shared eight-core machine, with
+``SYN_CORES=2`` and a layout running beside them. The reset ports, left out
+above, have a worst setup slack of +20.5 ps (narrowband) and +61.8 ps
+(wideband) before placement buffers their nets.
 
 In both builds the worst path is a port-to-port path of the register port,
-from ``s_axil_awaddr[7]`` to ``s_axil_wready``, which the default budgets of
-40 % on both sides leave 333 ps. It is the address decode of the START hold
-(interface specification, section 8.1), which decides the handshake of a
-write to CAP_CTRL with START set while the sample FIFO is in reset. In the
-narrowband build it meets the clock by +17.9 ps, and ``s_axil_awaddr[7]`` to
-``s_axil_awready`` follows (+47.6 ps). In the wideband build it fails by
-29.2 ps, in six logic levels, and it is the only failing endpoint. With the
-hold first decoded into ``arready`` as well, the narrowband build failed on
-``s_axil_awaddr[7]`` to ``s_axil_arready`` by 35.9 ps, and reads now wait on
-an offered write rather than on its acceptance. The worst register path of
-the narrowband build is the first stage of a twiddle multiplier, from the
-Winograd core's ``out_re`` to ``low_s1`` of ``u_mul_re`` in ``g_cmul[1]``
-(+194.8 ps). The wideband failure is a known issue. Accepting the AW channel
-a clock ahead of W, or refusing a START with SLVERR from a registered decode,
-would take the decode off the port-to-port path, and neither is built.
+from ``s_axil_awvalid`` to ``s_axil_arready``, which the default budgets of
+40 % on both sides leave 333 ps. A read waits for a write offered in the same
+clock, so the write valids reach the read handshake. No address or data bit
+reaches a ready output, because the refusal of a START gates registers only.
+The worst register paths are the first stages of the radix-5 twiddle
+multipliers, from the Winograd core's ``out_re`` to ``low_s1`` of
+``u_mul_re`` in ``g_cmul[2]`` (+154.0 ps, narrowband), and the sixteen-point
+kernel's sum to its result register (+159.5 ps, wideband). These paths were
+listed by a timing script run on the netlists of the two runs, outside the
+make targets.
+
+The same RTL with the START decoded into the handshake instead (the register
+port then held the START write while the FIFO was in reset) met the clock by
++17.9 ps in the narrowband build and missed it by 29.2 ps in the wideband
+build, on ``s_axil_awaddr[7]`` to ``s_axil_wready``, before the
+generate-loop form of ``aq_mul``. A first run of the refusal (commit
+``c85d8ea``), which also refused a stop written with the START bit, gave
++29.9 ps (373,863 cells) and +152.0 ps (384,724 cells) on the same
+port-to-port path, so that path moves by about 100 ps between netlists of
+nearly the same logic.
 
 Before every multiplier spanned two stages, the narrowband build met the
 clock by only +30.8 ps (374,790 cells) and the wideband build by +113.6 ps
@@ -385,8 +389,8 @@ parameters shown, before placement and with ideal clocks, with the port
 budgets of section 4.3 and the default clock periods of section 2. The rows
 of the carrier lane, the transform kernels and twiddle multiplier, the store
 product lane, the detect lane and result and the host are of the two-stage
-multipliers in the earlier form of the ``aq_mul`` tree (section 5.1), and the
-host row predates the START hold. The other rows (capture, whole replica, transform, radix-5 kernel,
+multipliers in the earlier form of the ``aq_mul`` tree (section 5.1), except
+the host, which is of the present RTL. The other rows (capture, whole replica, transform, radix-5 kernel,
 store, detect, top-K list, cell sum, merge and sequencer) were run before
 every multiplier spanned two stages, and the whole units among them contain
 multipliers that have changed since. The capture and the cell sum were
@@ -421,7 +425,7 @@ of their rows.
    Detect merge                   ``aq_detect_merge``                                             19,419          0       +661.9 ps          clk 1,666 ps
    Detect result                  ``aq_detect_result``                                            9,536           0       +317.7 ps          clk 1,666 ps
    Sequencer                      ``aq_sequencer_flat``, ``WIDEBAND=0``                           11,533          0       +155.4 ps          clk 1,666 ps
-   Host                           ``aq_host_flat``, ``WIDEBAND=0``                                8,677           0       +132.5 ps          clk 1,666 ps
+   Host                           ``aq_host_flat``, ``WIDEBAND=0``                                8,646           0       +121.9 ps          clk 1,666 ps
    =============================  ==============================================================  ==============  ======  =================  ===============================
 
 Fewer transform points do not make a unit smaller. An array of 4,096 bits or

@@ -884,13 +884,15 @@ reset lasted. Each test prints its attempts as ``start_accept`` and
 The block end tests time each block by the clock that accepted the read
 that first shows it. On the present RTL the worst is 11 clk after the
 ``fe_clk`` edge of the last sample in narrowband and 9 clk in wideband,
-against a limit of 12.5 clk at 4.5 clk periods. A START written 7 or 8 clk
-after rst_n rises is accepted 6.9 ``fe_clk`` periods after rst_n at 5 MHz
-(834 clk) and 7.0 periods at 8 clk periods (56 clk) in both builds, and the
-STATUS read beside it is accepted in the clock after it. A START written into
-a front-end reset is accepted 32 clk (4.0 ``fe_clk`` periods) after the
-front end raises ``fe_rst_n``, between edges 4 and 5 of the reset, and the
-stream opens at edge 8, the first sample taken after the reset. These
+against a limit of 12.5 clk at 4.5 clk periods. A START first written 8 or
+9 clk after rst_n rises is refused 162 times and taken with OKAY 838 clk
+(7.0 ``fe_clk`` periods) after the rise at 5 MHz, and refused 8 times and
+taken 51 clk (6.4 periods) after it at 8 clk periods in both builds. A START
+written into a front-end reset is refused 54 times while ``fe_rst_n`` is low
+and 6 times after, and taken 35 clk (4.4 periods) after the rise, and the
+stream opens with the first sample taken after the reset. Every refusal is
+answered 2 to 7 clk after its attempt is offered, and the STATUS read beside
+it is accepted in the clock after it is offered. These
 figures come from the entries ``top_capture_end_one_shot``,
 ``top_capture_end_continuous``, ``top_wb_capture_end``,
 ``top_capture_start_reset``, ``top_capture_start_reset_fast``,

@@ -125,10 +125,10 @@ measured it.
 | Lowest unit coverage (host lines, store branches) | 97.1 % and 96.6 % | 90 % | `coverage` |
 | Cover points of the test plan hit in every build where they apply | 89 of 96, 7 excluded as unreachable | every point | `cover_points` |
 | Mutants killed, 30 rows over every unit, half in control logic | 30 of 30, none waived | every row killed or waived, at most two waived | `mutants` of `make ci`, `make mutants` |
-| Worst setup slack at 600 MHz before placement, narrowband and wideband, with the repaired capture and the START hold, before the generate-loop form of `aq_mul` | +17.9 ps and -29.2 ps (one port-to-port path of the register port) | 0 ps or better | `make synth`, `make synth SYN_BUILD=wb` |
+| Worst setup slack at 600 MHz before placement, narrowband and wideband | +130.6 ps and +117.5 ps (a port-to-port path of the register port) | 0 ps or better | `make synth`, `make synth SYN_BUILD=wb` |
 | Layout at 600 MHz, 15 partitions | 13 of 15 pass: 9 on the present constraints, 4 of them on the present RTL and 5 on the two-stage multipliers in the earlier, formally equivalent form of `aq_mul`, and the host, the two-point and eight-point kernels and the detect result on earlier RTL or constraints. The capture has no routed result and the sixteen-point kernel has not been run | every unit, whole or in partitions | `make pnr` |
 | Block completion, worst delay from the `fe_clk` edge of a block's last sample to the window registers, at 4.5 clk periods per `fe_clk` | 11 clk narrowband, 9 clk wideband | at most 1 `fe_clk` period and 8 clk (12.5 clk) | `top_capture_end_one_shot`, `top_capture_end_continuous`, `top_wb_capture_end` |
-| Hold of a START written about 8 clk after `rst_n` | 6.9 `fe_clk` periods at 5 MHz, 7.0 at 8 clk periods | at most 8 `fe_clk` periods | `top_capture_start_reset`, `top_capture_start_reset_fast`, `top_wb_capture_start_reset` |
+| Refusal of a START written about 8 clk after `rst_n`, to the attempt taken with OKAY | 7.0 `fe_clk` periods at 5 MHz, 6.4 at 8 clk periods, each refusal answered in at most 7 clk | at most 8 `fe_clk` periods | `top_capture_start_reset`, `top_capture_start_reset_fast`, `top_wb_capture_start_reset` |
 | Gate level, reset from X | pass on both netlists | every output and control register known | `make gate-reset`, with `GATE_BUILD=wb` |
 | Gate level, top-level tests | `registers` and `basic` pass on the narrowband netlist, `wb_registers` and `wb_basic` on the wideband one | pass | `make gate-top`, with `GATE_BUILD=wb` |
 
@@ -181,20 +181,13 @@ the document section that gives more.
   machine's out-of-memory handler at 19.0 GB when other jobs started beside
   it. It needs the machine to itself (Anticosti-ACQ implementation and
   sign-off, section 4.6).
-- The wideband `aq_top` misses 600 MHz before placement by 29.2 ps on one
-  port-to-port path, `s_axil_awaddr[7]` to `s_axil_wready`, the address decode
-  of the START hold under the default port budgets. The narrowband build
-  meets it by +17.9 ps on the same path. These are the second synthesis of the
-  hold, after a first that failed by 35.9 ps into `s_axil_arready`
-  (Anticosti-ACQ implementation and sign-off, section 2).
 - A front-end reset sampled at the edge right after a block's last sample
   drops that block, and the restart keeps its epoch (interface specification,
   section 10, and Anticosti-ACQ design review, case 33).
-- The synthesis of `aq_top` in both builds predates the generate-loop form of
-  `aq_mul`, which is proved equivalent for every parameter set of both builds
-  but gives netlists of other cell counts. The layouts of the partitions with
-  multipliers are of the earlier form for the same reason (Anticosti-ACQ
-  implementation and sign-off, sections 2 and 4.2).
+- The layouts of the partitions with multipliers are of the earlier form of
+  `aq_mul`, which is proved equivalent to the generate-loop form for every
+  parameter set of both builds but gives netlists of other cell counts
+  (Anticosti-ACQ implementation and sign-off, section 4.2).
 - No committed record shows the clock periods of the synthesis and layout
   runs made before the reports compared them, that is every run of
   Anticosti-ACQ implementation and sign-off but the rerun of the cell sum and
