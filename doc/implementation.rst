@@ -127,10 +127,9 @@ paths were then pipelined or duplicated.
 before placement. The layout partitions see their neighbours only through
 the port budgets of section 4.3.
 
-The runs of Table 2 were checked by the period check, and so was the rerun
-of the cell sum (section 4.1). Every other run recorded in this document
-predates it, and the fourth capture run (section 4.6) stopped before its
-check. The periods of those runs are known only as the defaults of the
+The runs of Table 2 were checked by the period check, and so were the rerun
+of the cell sum (section 4.1), the host row of Table 7, the host layout of
+Table 9 and the fifth capture layout (section 4.6). Every other run recorded in this document predates it. The periods of those runs are known only as the defaults of the
 commands given. Before the check, no command in this document or in the
 history of the repository set ``SYN_CLK_PERIOD`` or ``SYN_FE_PERIOD``.
 ``SYN_CLK_PERIOD`` has been 1,666 ps in ``syn/config.mk`` since the flow was
@@ -357,7 +356,9 @@ the clock check::
 
    make pnr PNR_CORES=2 SYN_TOP=aq_detect_cell_sum SYN_FLIST=syn/aq_syn_units.f SYN_PARAMS=
 
-Every other run of sections 4.2 to 4.7 predates the check. Those runs were
+The host layout of Table 9 and the fifth capture run of section 4.6 were
+checked as well. Every other run of
+sections 4.2 to 4.7 predates the check. Those runs were
 made by the commands given, which set no period, and ``make pnr`` has never
 passed a period to the flow. The periods that the tables give for them are
 therefore the defaults of ``syn/config.mk`` (section 2). The reports of the
@@ -447,13 +448,10 @@ Table 8 lists each partition, the reason for it and the state of its layout.
    Partition                       Top and parameters                              Why                                       Layout
    ==============================  ==============================================  ========================================  ==================================================
    Sequencer                       ``aq_sequencer_flat``, ``WIDEBAND=0``           Whole unit                                Pass, present constraints (second run)
-   Host                            ``aq_host_flat``, ``WIDEBAND=0``                Whole unit, with the AXI ports            Pass, present constraints, before the ABORT
-                                                                                                                             write response change. Not laid out again
-   Capture                         ``aq_capture_flat``, ``WIDEBAND=0``             Whole unit with its 40 snapshot macros,   No passing run. The fourth, on the present RTL
-                                                                                   the only partition with fe_clk and the    and constraints, met setup (+0.75 ps) and hold
-                                                                                   clock crossings                           after global routing and was stopped by the
-                                                                                                                             machine's memory in detailed routing (section
-                                                                                                                             4.6)
+   Host                            ``aq_host_flat``, ``WIDEBAND=0``                Whole unit, with the AXI ports            Pass, present RTL and constraints
+   Capture                         ``aq_capture_flat``, ``WIDEBAND=0``             Whole unit with its 40 snapshot macros,   Pass, present RTL and constraints (fifth run,
+                                                                                   the only partition with fe_clk and the    section 4.6)
+                                                                                   clock crossings
    Replica carrier lane            ``aq_replica_carrier``                          One of five carrier NCO and wipe-off      Pass, two-stage multipliers (third run)
                                                                                    lanes
    Transform twiddle multiplier    ``aq_xf_cmul``, ``TW_W=19``                     One of the four identical multipliers of  Pass, two-stage multipliers
@@ -492,8 +490,7 @@ partitions whose RTL changed when every multiplier became two-stage, the
 twiddle multiplier, Winograd core, detect lane, store product lane and
 carrier lane have been laid out again and pass (Table 11). The
 eight-point and two-point kernels and the detect result have not been laid
-out again, and neither has the host since the change to its ABORT write
-response.
+out again. The host was laid out again on the present RTL (Table 9).
 
 4.3 Port budgets of partitions
 ------------------------------
@@ -566,7 +563,10 @@ finished. Slacks are the worst slack and the total negative slack with
 propagated clocks and extracted parasitics. Every run of this section is of
 the present constraints, whose port budgets count from the median register
 pin (section 4.3) and whose hold repair aims 60 ps past zero. Table 9 gives
-six partitions.
+six partitions. The host column is of the present RTL, with the refusal of a
+START, from ``make pnr SYN_TOP=aq_host_flat SYN_FLIST=syn/aq_syn_units.f
+SYN_PARAMS="WIDEBAND=0" PNR_CORES=4``, and its report compared the clk period
+with the sign-off period. The other columns predate that check.
 
 .. table:: Table 9. Layout with the present constraints
 
@@ -578,22 +578,22 @@ six partitions.
                                                ``WIDEBAND=0``
    Result                                      Pass                      Pass                      Pass                      Pass                      Pass                      Pass
    Clock periods, defaults of the command      clk 1,666 ps              clk 1,666 ps              clk 1,666 ps              clk 1,666 ps              clk 1,666 ps              clk 1,666 ps
-   Port reference pin, arrival late and early  191.9 ps, 111.8 ps        133.9 ps, 67.0 ps         244.0 ps, 147.1 ps        253.4 ps, 158.4 ps        229.8 ps, 136.3 ps        450.6 ps, 291.6 ps
-   Hold buffers after clock tree synthesis     1,992                     511                       2,960                     4,677                     3,306                     2,564
-   Standard cells                              10,776                    1,990                     24,097                    29,828                    21,684                    19,325
+   Port reference pin, arrival late and early  192.8 ps, 110.7 ps        133.9 ps, 67.0 ps         244.0 ps, 147.1 ps        253.4 ps, 158.4 ps        229.8 ps, 136.3 ps        450.6 ps, 291.6 ps
+   Hold buffers after clock tree synthesis     1,949                     511                       2,960                     4,677                     3,306                     2,564
+   Standard cells                              10,777                    1,990                     24,097                    29,828                    21,684                    19,325
    Macros                                      0                         0                         0                         0                         0                         56
-   Area, cells and macros                      1,386 um2                 298 um2                   3,292 um2                 4,151 um2                 3,120 um2                 17,589 um2
-   Die area                                    3,424 um2                 811 um2                   7,794 um2                 10,134 um2                7,671 um2                 44,045 um2
-   Setup at WC, worst and TNS                  +62.1 ps, 0.0 ps          +595.3 ps, 0.0 ps         +332.4 ps, 0.0 ps         +525.1 ps, 0.0 ps         +257.0 ps, 0.0 ps         +25.8 ps, 0.0 ps
-   Setup at BC, worst and TNS                  +209.9 ps, 0.0 ps         +816.5 ps, 0.0 ps         +627.3 ps, 0.0 ps         +804.5 ps, 0.0 ps         +655.8 ps, 0.0 ps         +530.1 ps, 0.0 ps
-   Hold at WC, worst and TNS                   +71.8 ps, 0.0 ps          +70.3 ps, 0.0 ps          +68.4 ps, 0.0 ps          +83.6 ps, 0.0 ps          +75.0 ps, 0.0 ps          +71.3 ps, 0.0 ps
-   Hold at BC, worst and TNS                   +55.4 ps, 0.0 ps          +57.2 ps, 0.0 ps          +56.7 ps, 0.0 ps          +53.8 ps, 0.0 ps          +52.5 ps, 0.0 ps          +37.8 ps, 0.0 ps
-   Routed nets                                 11,230 of 11,230          2,128 of 2,128            26,014 of 26,014          29,843 of 29,843          21,743 of 21,743          21,004 of 21,004
+   Area, cells and macros                      1,391 um2                 298 um2                   3,292 um2                 4,151 um2                 3,120 um2                 17,589 um2
+   Die area                                    3,440 um2                 811 um2                   7,794 um2                 10,134 um2                7,671 um2                 44,045 um2
+   Setup at WC, worst and TNS                  +63.4 ps, 0.0 ps          +595.3 ps, 0.0 ps         +332.4 ps, 0.0 ps         +525.1 ps, 0.0 ps         +257.0 ps, 0.0 ps         +25.8 ps, 0.0 ps
+   Setup at BC, worst and TNS                  +212.5 ps, 0.0 ps         +816.5 ps, 0.0 ps         +627.3 ps, 0.0 ps         +804.5 ps, 0.0 ps         +655.8 ps, 0.0 ps         +530.1 ps, 0.0 ps
+   Hold at WC, worst and TNS                   +81.6 ps, 0.0 ps          +70.3 ps, 0.0 ps          +68.4 ps, 0.0 ps          +83.6 ps, 0.0 ps          +75.0 ps, 0.0 ps          +71.3 ps, 0.0 ps
+   Hold at BC, worst and TNS                   +54.5 ps, 0.0 ps          +57.2 ps, 0.0 ps          +56.7 ps, 0.0 ps          +53.8 ps, 0.0 ps          +52.5 ps, 0.0 ps          +37.8 ps, 0.0 ps
+   Routed nets                                 11,231 of 11,231          2,128 of 2,128            26,014 of 26,014          29,843 of 29,843          21,743 of 21,743          21,004 of 21,004
    Router DRC violations                       0                         0                         0                         0                         0                         0
    Ports with both delays                      951 (60 constant, 22      197 (0 constant, 0        2,282 (0 constant, 0      342 (0 constant, 0        470 (10 constant, 0       117 (0 constant, 0
                                                unconnected, 0 untimed)   unconnected, 0 untimed)   unconnected, 0 untimed)   unconnected, 0 untimed)   unconnected, 0 untimed)   unconnected, 0 untimed)
-   Run time and peak memory                    31 min, 4.4 GB,           8 min, 2.2 GB,            82 min, 8.6 GB,           65 min, 9.9 GB,           50 min, 7.4 GB,           74 min, 12.9 GB,
-                                               ``PNR_CORES=6``           ``PNR_CORES=5``           ``PNR_CORES=6``           ``PNR_CORES=6``           ``PNR_CORES=4``           ``PNR_CORES=4``
+   Run time and peak memory                    19 min, 4.2 GB,           8 min, 2.2 GB,            82 min, 8.6 GB,           65 min, 9.9 GB,           50 min, 7.4 GB,           74 min, 12.9 GB,
+                                               ``PNR_CORES=4``           ``PNR_CORES=5``           ``PNR_CORES=6``           ``PNR_CORES=6``           ``PNR_CORES=4``           ``PNR_CORES=4``
    ==========================================  ========================  ========================  ========================  ========================  ========================  ========================
 
 Table 10 gives four partitions that had passed with earlier constraints and
@@ -910,19 +910,50 @@ Setup and hold are therefore met at both corners after clock tree synthesis
 with the present constraints, with estimated parasitics and 3,240 hold
 buffers.
 
-A fourth run of the capture (``make pnr``, ``PNR_CORES=6``) took the present
-RTL, with the cut words of a narrowband block end, and the present
-constraints with the macros clustered in pairs. Its synthesis, placement,
-clock tree and global routing completed. After the repair that follows global
-routing, with estimated parasitics, setup at WC had a worst slack of
-+0.75 ps and no failing endpoint (a minimum clk period of 1,665.25 ps), the
-worst hold path at BC had +58.25 ps, and 166 hold buffers were added. The
-detailed router finished its first iteration after 91 minutes with 2,255
-violations to repair and reached 18.0 GB. The system's out-of-memory handler
-stopped it at 40 % of its second iteration, at 19.0 GB, when other jobs
-started beside it on the 23 GB machine. The run has no routed result and no
-final check, so the capture has no passing layout. Its router needs the
-machine to itself.
+A fourth run of the capture, on the RTL with the cut words of a narrowband
+block end and the present constraints, met setup (+0.75 ps at WC) and hold
+after global routing, and its detailed router was stopped by the system's
+out-of-memory handler at 19.0 GB when other jobs started beside it. The fifth
+run, of the same RTL, constraints and flow, passes, with syntheses and test
+runs of at most about 3 GB beside it. Table 17 gives its figures from
+``make pnr SYN_TOP=aq_capture_flat SYN_FLIST=syn/aq_syn_units.f
+SYN_PARAMS="WIDEBAND=0" PNR_CORES=5`` on commit ``844a1bf``. The capture's
+RTL and the flow have not changed since that commit.
+
+.. table:: Table 17. Capture layout with the present constraints
+
+   ==========================================  ============================================
+   Figure                                      Capture
+   ==========================================  ============================================
+   Top and parameters                          ``aq_capture_flat``, ``WIDEBAND=0``
+   Result                                      Pass
+   Clock periods, checked by the report        clk 1,666 ps, fe_clk 200,000 ps
+   Port reference pin, arrival late and early  1,022.2 ps, 729.4 ps
+   Hold buffers                                274 after clock tree synthesis, 166 after
+                                               global routing
+   Standard cells                              21,639
+   Macros                                      40
+   Area, cells and macros                      138,049 um2 (macros 135,479 um2)
+   Die area                                    348,153 um2
+   Setup at WC, worst and TNS                  +22.8 ps, 0.0 ps
+   Setup at BC, worst and TNS                  +160.0 ps, 0.0 ps
+   Hold at WC, worst and TNS                   +100.0 ps, 0.0 ps
+   Hold at BC, worst and TNS                   +45.4 ps, 0.0 ps
+   Routed nets                                 22,895 of 22,895
+   Router DRC violations                       0, after four iterations of the detailed
+                                               router (3,780, 438, 229 and 0 left)
+   Ports with both delays                      303 (0 constant, 6 unconnected, 0 untimed)
+   Registers of the clock crossings            1,123 (FIFO words 1,104, Gray pointers 10,
+                                               flags 6, stream state 3)
+   Run time and peak memory                    2 h 51 min, 19.2 GB, ``PNR_CORES=5``
+   ==========================================  ============================================
+
+The worst setup path at WC runs from the input port ``ctl_start`` to
+``oldest_epoch[31]`` of the writer. The worst hold path at BC runs from the write data register
+``ram_wr_data[14]`` to the ``wd_in`` pin of a snapshot macro, whose hold time
+is 50 ps. The six unconnected ports are the wideband bits of ``fe_data``,
+which the narrowband build ignores. These paths were listed by a timing
+script run on the routed layout, outside the make targets.
 
 The first detect lane run of Table 15 met setup and hold after clock tree
 synthesis, with no global routing overflow, but its router grew past the
@@ -982,10 +1013,10 @@ detect lane has two more ports (the beat a clock ahead, for the bank read),
 and the twiddle multiplier block is built with ``TW_W=19``
 (``syn/config.mk``), and neither has been through this synthesis.
 
-Table 17 gives the top of each unit, with the blocks left out. The flat
+Table 18 gives the top of each unit, with the blocks left out. The flat
 counts are those of Table 7, on the same RTL.
 
-.. table:: Table 17. Tops with hard blocks
+.. table:: Table 18. Tops with hard blocks
 
    ================================================  ==============  ============================  =================  ======================  ==============
    Top                                               Standard cells  Macros                        Worst setup slack  Flat standard cells     Clock periods
@@ -996,9 +1027,9 @@ counts are those of Table 7, on the same RTL.
    ``aq_xf_r5`` (625 points)                         33,257          4 blocks                      +594.7 ps          Not run at this length  clk 1,666 ps
    ================================================  ==============  ============================  =================  ======================  ==============
 
-Table 18 gives the blocks, each laid out once for all its instances.
+Table 19 gives the blocks, each laid out once for all its instances.
 
-.. table:: Table 18. Hard blocks
+.. table:: Table 19. Hard blocks
 
    ================================================  ==========================================  ==============  ======  ==============
    Block                                             Instances                                   Standard cells  Macros  Clock periods
@@ -1035,10 +1066,10 @@ most of it in detailed routing. A store product lane as a block has about
 ``.ci/run`` checks and installs the tools and then calls ``make ci``.
 ``dv/run_tests.py`` prints the wall time and processor time of each entry and
 of the whole run. The order in which it starts the entries is given in
-Anticosti-ACQ top-level verification, section 10. Table 19 gives the last two
+Anticosti-ACQ top-level verification, section 10. Table 20 gives the last two
 measured runs, each in a clean clone with ``CI=true`` and an empty ``HOME``.
 
-.. table:: Table 19. make ci run times
+.. table:: Table 20. make ci run times
 
    ========================================  ========================================  ============================================
    Figure                                    Eight cores                               Two cores
@@ -1061,7 +1092,7 @@ on a commit that did not yet have ``transform_p8_shift`` (2 s) or the count
 of the transform testbench in ``cover_points``. Its 92 minutes 54 seconds
 leave 27 minutes of the 120-minute limit.
 
-The runs of Table 19 predate the two-stage multipliers. The next
+The runs of Table 20 predate the two-stage multipliers. The next
 ``.ci/run``, in a clean clone on eight cores with a three-thread layout
 beside it, took 38 minutes 51 seconds, with 2,325 s of wall time and 16,045 s
 of processor time in the runner's tests. It gave 92 passed, none failed, the
@@ -1096,11 +1127,11 @@ with no unproven cell. The five shapes of the ``mul`` testbench that no
 instance has were proven in the same way from a sets file, and a copy of the
 new form with one carry term changed failed with 36 of 133 cells unproven.
 
-Table 20 gives the synthesis of the two partitions that hold only
+Table 21 gives the synthesis of the two partitions that hold only
 multipliers, before and after the change, from ``make synth`` with
 ``SYN_FLIST=syn/aq_syn_units.f``.
 
-.. table:: Table 20. Synthesis of the multiplier partitions before and after the generate-loop tree
+.. table:: Table 21. Synthesis of the multiplier partitions before and after the generate-loop tree
 
    ================================================  ================  ================  ==================  ==================
    Top and parameters                                Standard cells    Standard cells    Worst setup slack   Worst setup slack
@@ -1121,7 +1152,7 @@ form tried here reproduces the earlier netlists.
 The layouts of section 4 that hold ``aq_mul`` (the twiddle multiplier,
 Winograd core, detect lane, store product lane and carrier lane of Table 11)
 and the rows of Table 7 with multipliers are of the earlier form of the tree.
-None has been laid out or synthesized again apart from Table 20.
+None has been laid out or synthesized again apart from Table 21.
 
 In the coverage data of ``make ci``, ``aq_mul`` now has 3 line points and 2
 branch points instead of 11 and 12, all hit before and after. The four
@@ -1131,13 +1162,13 @@ functions now only set localparams and sizes.
 5.2 Run time on the present RTL
 -------------------------------
 
-Table 21 gives the processor time of a set of entries, run with
+Table 22 gives the processor time of a set of entries, run with
 ``dv/run_tests.py -j 3 --only ...`` in fresh build folders. The first run of
 the earlier form started on a quiet machine. Its second run and the run of
 the present form followed each other with a layout and other simulations on
 the machine.
 
-.. table:: Table 21. Processor time of single entries
+.. table:: Table 22. Processor time of single entries
 
    ==========================  ==================  ==================  ==================
    Entry                       Earlier form,       Earlier form,       Present form
@@ -1183,17 +1214,18 @@ run, the two-core time had been estimated as follows. Started in list order on t
 the processor times of that run, the entries end after 5,340 s, against
 5,328 s for the processor time split evenly, so the order keeps both cores
 busy. With the ratio of wall time to processor time of the two-core run of
-Table 19, this estimates the tests of ``.ci/run`` on two cores at about 90
+Table 20, this estimates the tests of ``.ci/run`` on two cores at about 90
 minutes. This is an estimate, not a measurement.
 
 The last ``.ci/run``, in a clean clone with ``CI=true`` and an empty
-``HOME`` on eight cores, after the seven capture tests of the block end and
-START rules were added, took 27 minutes 47 seconds, with 1,660 s of wall time
-and 10,791 s of processor time in the runner's tests. It gave 98 passed, the
-known failure ``top_clip_reuse`` as listed and 30 of 30 mutants killed, and
-``coverage`` failed on two exclusions that named a function moved out of the
-capture writer. With those exclusions dropped, ``scripts/coverage.py lines``
-and ``points`` pass on the data of that run. The whole run was not repeated.
+``HOME``, after the refusal of a START was added, was held to three cores by
+``taskset -c 5-7`` while a five-thread layout and two syntheses ran beside
+it. It took 58 minutes 49 seconds, with 3,528 s of wall time and 10,545 s of
+processor time in the runner's tests. It gave 99 passed, none failed, the
+known failure ``top_clip_reuse`` as listed, 30 of 30 mutants killed, and
+99.0 % of lines and 98.8 % of branches. Its processor time, split evenly over
+two cores, gives 88 minutes for the tests alone. The two-core time has not
+been measured on this suite.
 
 The long runs and the sweeps stay out of ``make ci``, which would otherwise
 take far longer than its time on two cores. They are ``make long``

@@ -242,12 +242,12 @@ verdict prints the figures ``mutants killed`` per unit and in total.
 ==========
 
 Table 7 lists the rows and their results in the last complete run of the
-mutant entries, ``make mutants JOBS=2`` on the present RTL, with the
-top-level models of the schema copy compiled at -O2 (before
-``--quick-build``). All 30 rows were killed, and none is waived. Every kill
-gave the same first failure (the same assertion at the same simulation time,
-or the same failing check) as the run before it, which planted every row in
-its own copy and took 2,107 s of wall time with two jobs.
+mutant entries, the ``mutants`` entries of a ``.ci/run`` on three cores on
+the present RTL. All 30 rows were killed, and none is waived. The run before
+it, ``make mutants JOBS=2`` with the top-level models of the schema copy
+compiled at -O2 (before ``--quick-build``), killed every row as well, with
+rows 13 and 14 on lines 177 and 244. The first failures of those two runs
+were not compared.
 
 .. table:: Table 7. Mutants and results
 
@@ -265,8 +265,8 @@ its own copy and took 2,107 s of wall time with two jobs.
    9   Sequencer  control   stuck_at_zero           aq_seq_loop.sv:248                   back_to_back    schema  killed
    10  Sequencer  control   stuck_at_zero           aq_seq_slots.sv:224                  disparate       schema  killed
    12  Sequencer  datapath  stuck_at_zero           aq_seq_job.sv:497                    seq_saturated   own     killed
-   13  Host       control   invert_condition        aq_host_regs.sv:177                  reset_engine    schema  killed
-   14  Host       control   stuck_at_zero           aq_host_regs.sv:244                  registers       schema  killed
+   13  Host       control   invert_condition        aq_host_regs.sv:176                  reset_engine    schema  killed
+   14  Host       control   stuck_at_zero           aq_host_regs.sv:245                  registers       schema  killed
    15  Host       control   flip_constant           aq_host_fetch.sv:274                 fetch_chip      own     killed
    16  Host       datapath  stuck_at_zero           aq_host.sv:141                       zero_power      schema  killed
    17  Capture    control   flip_constant           aq_capture_writer.sv:420             reset_frontend  schema  killed

@@ -996,12 +996,11 @@ Table 14 lists every point with the builds in which it applies, its hit
 count in each build and the entries whose simulations hit it. A build's
 count holds its top-level runs and the transform testbench runs at its size,
 as ``cover_points`` counts them. The figures come from the coverage data of
-the ``.ci/run`` on two cores of the present suite (every ``top_``,
-``transform_`` and ``detect_`` entry of ``make ci``, without the entries that
-run on the models without coverage), with ``transform_p8_shift`` run
-afterwards on the same build folder, and ``scripts/cover_table.py`` writes
-them into the table. As in ``cover_points``, the data of the known failure
-``clip_reuse`` is left out. Of the 96 points, 89 are hit in every build
+the ``.ci/run`` on three cores of the present suite (every ``top_``,
+``transform_`` and ``detect_`` entry of ``make ci``, ``transform_p8_shift``
+included, without the entries that run on the models without coverage), and
+``scripts/cover_table.py`` writes them into the table. As in
+``cover_points``, the data of the known failure ``clip_reuse`` is left out. Of the 97 points, 90 are hit in every build
 where they apply and 7 are excluded. Two of the excluded points,
 ``cp_xf_r5_first_shift_negative`` and ``cp_xf_pass_saturated``, are hit in
 the narrowband count by ``transform_corners``, whose inputs go beyond what
@@ -1012,7 +1011,7 @@ the sources give, so their exclusions apply to the wideband build alone.
    ============================================  ====================================================  =======  ===========  ===========  ====================================
    Point                                         Event                                                 Build    NB hits      WB hits      Tests with hits
    ============================================  ====================================================  =======  ===========  ===========  ====================================
-   cp_record_status_ok                           Record with status OK                                 NB, WB   74           20           abort, abort_early, abort_states, 40
+   cp_record_status_ok                           Record with status OK                                 NB, WB   82           22           abort, abort_early, abort_states, 47
                                                                                                                                           more
    cp_record_status_desc_error                   Record with DESC_ERROR                                NB, WB   3            2            axi_errors, desc_error,
                                                                                                                                           wb_axi_errors, 1 more
@@ -1024,7 +1023,7 @@ the sources give, so their exclusions apply to the wideband build alone.
                                                                                                                                           fe_overflow, 10 more
    cp_record_status_aborted                      Record with ABORTED                                   NB, WB   5            4            abort, abort_early, abort_states, 3
                                                                                                                                           more
-   cp_record_flag_detect                         Record with DETECT                                    NB, WB   52           14           abort, abort_early, abort_states, 33
+   cp_record_flag_detect                         Record with DETECT                                    NB, WB   60           16           abort, abort_early, abort_states, 40
                                                                                                                                           more
    cp_record_flag_saturated                      Record with SATURATED                                 NB, WB   0            0            None
    cp_record_flag_zero_power                     Record with ZERO_POWER                                NB, WB   1            2            sparse_spectra, wb_zero_constant,
@@ -1038,15 +1037,18 @@ the sources give, so their exclusions apply to the wideband build alone.
    cp_seq_abort_in_correlation                   Abort during a correlation transform                  NB, WB   3            1            abort, abort_states, wb_abort_states
    cp_seq_abort_in_result                        Abort between the last transform and the record       NB, WB   4            4            abort_states, wb_host_cover
    cp_seq_abort_in_record_write                  Abort during the AXI write of a record                NB, WB   3            2            abort, abort_states, wb_host_cover
-   cp_seq_abort_with_job_queued                  Abort with a job in the descriptor queue              NB, WB   3            2            abort, abort_early, abort_states, 2
+   cp_seq_abort_with_job_queued                  Abort with a job in the descriptor queue              NB, WB   4            2            abort, abort_early, abort_states, 2
                                                                                                                                           more
    cp_seq_abort_dropped                          ABORT_DROPPED event                                   NB, WB   16           15           abort, abort_states, registers, 3
                                                                                                                                           more
-   cp_host_queue_full_with_job_running           Descriptor queue holds two jobs while a job runs      NB, WB   5,522,881    1,359,459    abort, abort_states, axi_errors, 16
+   cp_host_queue_full_with_job_running           Descriptor queue holds two jobs while a job runs      NB, WB   5,741,647    1,358,301    abort, abort_states, axi_errors, 17
                                                                                                                                           more
-   cp_host_result_ring_full                      Record waits for result ring space                    NB, WB   2,045,669    10,048       ring_full, wb_host_cover
+   cp_host_result_ring_full                      Record waits for result ring space                    NB, WB   2,046,534    10,043       ring_full, wb_host_cover
    cp_host_record_error_then_resume              RESUME while halted after a record write error        NB, WB   3            2            axi_errors, record_error,
                                                                                                                                           wb_axi_errors
+   cp_host_start_refused                         Capture START refused while the sample FIFO is in     NB, WB   231          8            capture_start_fe_reset,
+                                                 reset                                                                                    capture_start_reset,
+                                                                                                                                          capture_start_reset_fast, 1 more
    cp_host_descriptor_read_slverr                SLVERR beat on a descriptor read                      NB, WB   4            4            desc_error, wb_host_cover
    cp_host_descriptor_read_decerr                DECERR beat on a descriptor read                      NB, WB   5            4            axi_errors, desc_error,
                                                                                                                                           wb_axi_errors
@@ -1056,47 +1058,50 @@ the sources give, so their exclusions apply to the wideband build alone.
    cp_host_record_write_slverr                   SLVERR response to a record write                     NB, WB   2            1            axi_errors, record_error,
                                                                                                                                           wb_axi_errors
    cp_host_record_write_decerr                   DECERR response to a record write                     NB, WB   1            1            axi_errors, wb_axi_errors
-   cp_axi_ar_backpressure                        ARVALID held with ARREADY low                         NB, WB   10           24           back_to_back, wb_host_cover
-   cp_axi_aw_backpressure                        AWVALID held with AWREADY low                         NB, WB   11           47           back_to_back, wb_host_cover
-   cp_axi_w_backpressure                         WVALID held with WREADY low                           NB, WB   42           13           back_to_back, reset_engine,
+   cp_axi_ar_backpressure                        ARVALID held with ARREADY low                         NB, WB   8            31           back_to_back, wb_host_cover
+   cp_axi_aw_backpressure                        AWVALID held with AWREADY low                         NB, WB   6            28           back_to_back, wb_host_cover
+   cp_axi_w_backpressure                         WVALID held with WREADY low                           NB, WB   51           37           back_to_back, reset_engine,
                                                                                                                                           wb_host_cover
    cp_axi_r_backpressure                         RVALID held with RREADY low                           NB, WB   0            0            None
    cp_axi_b_backpressure                         BVALID held with BREADY low                           NB, WB   0            0            None
-   cp_axi_r_stall                                RREADY high with no beat from the memory              NB, WB   7,238        3,415        abort, abort_early, abort_states, 44
+   cp_axi_r_stall                                RREADY high with no beat from the memory              NB, WB   7,245        3,433        abort, abort_early, abort_states, 51
                                                                                                                                           more
-   cp_axi_b_stall                                BREADY high with no response from the memory          NB, WB   4,625        402          abort, abort_early, abort_states, 44
+   cp_axi_b_stall                                BREADY high with no response from the memory          NB, WB   4,640        406          abort, abort_early, abort_states, 51
                                                                                                                                           more
-   cp_axil_aw_backpressure                       Register AWVALID with AWREADY low                     NB, WB   199          107          abort, abort_early, abort_states, 46
+   cp_axil_aw_backpressure                       Register AWVALID with AWREADY low                     NB, WB   317          113          abort, abort_early, abort_states, 53
                                                                                                                                           more
-   cp_axil_w_backpressure                        Register WVALID with WREADY low                       NB, WB   187          94           abort, abort_early, abort_states, 46
+   cp_axil_w_backpressure                        Register WVALID with WREADY low                       NB, WB   305          95           abort, abort_early, abort_states, 53
                                                                                                                                           more
-   cp_axil_b_backpressure                        Register BVALID with BREADY low                       NB, WB   625          344          abort, abort_early, abort_states, 46
+   cp_axil_b_backpressure                        Register BVALID with BREADY low                       NB, WB   1,194        389          abort, abort_early, abort_states, 53
                                                                                                                                           more
-   cp_axil_ar_backpressure                       Register ARVALID with ARREADY low                     NB, WB   5            5            registers, reset_first_clock,
-                                                                                                                                          wb_host_cover, 1 more
-   cp_axil_r_backpressure                        Register RVALID with RREADY low                       NB, WB   497          270          abort, abort_early, abort_states, 46
+   cp_axil_ar_backpressure                       Register ARVALID with ARREADY low                     NB, WB   11           7            capture_end_one_shot,
+                                                                                                                                          capture_start_reset,
+                                                                                                                                          capture_start_reset_fast, 5 more
+   cp_axil_r_backpressure                        Register RVALID with RREADY low                       NB, WB   566          253          abort, abort_early, abort_states, 53
                                                                                                                                           more
-   cp_axil_request_first_cycle_after_reset       Register request in the first clock after rst_n       NB, WB   1            1            reset_first_clock, wb_host_cover
+   cp_axil_request_first_cycle_after_reset       Register request in the first clock after rst_n       NB, WB   4            2            capture_end_one_shot,
+                                                                                                                                          capture_start_reset,
+                                                                                                                                          capture_start_reset_fast, 3 more
    cp_fe_sample_first_cycle_after_fe_reset       fe_valid in the first fe_clk after fe_rst_n           NB, WB   2            3            fe_reset_modes, wb_capture_cover
    cp_reset_in_read_burst                        rst_n alone with a read burst open                    NB, WB   1            1            reset_engine, wb_host_cover
    cp_reset_in_write_burst                       rst_n alone with a write burst open                   NB, WB   1            1            reset_engine, wb_host_cover
    cp_fe_reset_in_stop_with_job                  fe_rst_n alone, capture stopped, job running          NB, WB   1            1            fe_reset_modes, wb_capture_cover
    cp_fe_reset_in_continuous_with_job            fe_rst_n alone, continuous capture, job running       NB, WB   2            1            reset_frontend, wb_capture_cover
    cp_fe_reset_in_one_shot_with_job              fe_rst_n alone, one-shot capture, job running         NB, WB   1            1            fe_reset_modes, wb_capture_cover
-   cp_capture_mode_stop                          Capture stops                                         NB, WB   34           13           abort, abort_early, abort_states, 34
+   cp_capture_mode_stop                          Capture stops                                         NB, WB   47           16           abort, abort_early, abort_states, 41
                                                                                                                                           more
-   cp_capture_mode_continuous                    Continuous capture                                    NB, WB   17,648,388   5,082,452    abort_waiting, capture_changes,
-                                                                                                                                          capture_modes, 12 more
-   cp_capture_mode_one_shot                      One-shot capture                                      NB, WB   4,195,951    846,323      abort, abort_early, abort_states, 31
+   cp_capture_mode_continuous                    Continuous capture                                    NB, WB   18,206,510   5,174,538    abort_waiting, capture_changes,
+                                                                                                                                          capture_end_continuous, 17 more
+   cp_capture_mode_one_shot                      One-shot capture                                      NB, WB   5,259,019    1,096,790    abort, abort_early, abort_states, 37
                                                                                                                                           more
-   cp_capture_stop_to_continuous                 Stop to continuous                                    NB, WB   12           4            abort_waiting, capture_changes,
-                                                                                                                                          capture_modes, 12 more
-   cp_capture_stop_to_one_shot                   Stop to one-shot                                      NB, WB   28           10           abort, abort_early, abort_states, 30
+   cp_capture_stop_to_continuous                 Stop to continuous                                    NB, WB   19           6            abort_waiting, capture_changes,
+                                                                                                                                          capture_end_continuous, 17 more
+   cp_capture_stop_to_one_shot                   Stop to one-shot                                      NB, WB   36           12           abort, abort_early, abort_states, 36
                                                                                                                                           more
-   cp_capture_continuous_to_stop                 Continuous to stop                                    NB, WB   6            3            abort_waiting, capture_changes,
-                                                                                                                                          capture_modes, 5 more
+   cp_capture_continuous_to_stop                 Continuous to stop                                    NB, WB   11           4            abort_waiting, capture_changes,
+                                                                                                                                          capture_end_continuous, 7 more
    cp_capture_continuous_to_one_shot             Continuous to one-shot                                NB, WB   1            1            capture_changes, wb_capture_cover
-   cp_capture_one_shot_to_stop                   One-shot to stop, by STOP or at its end               NB, WB   28           10           abort, abort_early, abort_states, 30
+   cp_capture_one_shot_to_stop                   One-shot to stop, by STOP or at its end               NB, WB   36           12           abort, abort_early, abort_states, 36
                                                                                                                                           more
    cp_capture_one_shot_to_continuous             One-shot to continuous                                NB, WB   1            1            capture_changes, wb_capture_cover
    cp_capture_pin_abandons_block                 Pin stops the writer inside a block                   NB, WB   2            1            overrun_restart, residency,
@@ -1105,40 +1110,41 @@ the sources give, so their exclusions apply to the wideband build alone.
                                                                                                                                           wb_residency
    cp_capture_gap                                CAPTURE_GAP event                                     NB, WB   37           2            fe_overflow, fe_reset_modes,
                                                                                                                                           reset_frontend, 2 more
-   cp_seq_gap_then_tag_invalidation              Tag flush after a gap with a valid tag                NB, WB   8            1            capture_modes, data_unavailable,
-                                                                                                                                          fe_reset_modes, 5 more
-   cp_seq_job_on_oldest_epoch                    Search starts at OLDEST_EPOCH                         NB, WB   45           14           abort, abort_early, abort_states, 36
+   cp_seq_gap_then_tag_invalidation              Tag flush after a gap with a valid tag                NB, WB   9            1            capture_end_continuous,
+                                                                                                                                          capture_modes, data_unavailable, 6
+                                                                                                                                          more
+   cp_seq_job_on_oldest_epoch                    Search starts at OLDEST_EPOCH                         NB, WB   50           16           abort, abort_early, abort_states, 43
                                                                                                                                           more
    cp_seq_refill_group_of_slots                  Group of S blocks, offsets not kept together          NB, WB   12           84           speed, wb_schedule
    cp_seq_refill_group_of_half_slots             Group of S/2 blocks with both offsets kept            NB, WB   12           84           speed, wb_host_cover, wb_zero_block
-   cp_seq_tag_hit                                Slot tag hit                                          NB, WB   712          1,092        abort, abort_early, abort_states, 40
+   cp_seq_tag_hit                                Slot tag hit                                          NB, WB   744          1,172        abort, abort_early, abort_states, 47
                                                                                                                                           more
-   cp_seq_tag_miss                               Slot tag miss                                         NB, WB   367          160          abort, abort_early, abort_states, 41
+   cp_seq_tag_miss                               Slot tag miss                                         NB, WB   391          166          abort, abort_early, abort_states, 48
                                                                                                                                           more
    cp_seq_spectrum_reused_after_block_left_ring  Search starts on a block older than OLDEST_EPOCH      NB, WB   1            1            stored_after_wrap, wb_host_cover
-   cp_xf_r5_first_shift_positive                 First radix-5 pass, shift above 0                     NB, WB   6,858        1,555        abort, abort_early, abort_states, 47
+   cp_xf_r5_first_shift_positive                 First radix-5 pass, shift above 0                     NB, WB   7,194        1,643        abort, abort_early, abort_states, 54
                                                                                                                                           more
-   cp_xf_r5_first_shift_zero                     First radix-5 pass, shift 0                           NB, WB   342          23           abort, abort_early, abort_states, 42
+   cp_xf_r5_first_shift_zero                     First radix-5 pass, shift 0                           NB, WB   366          25           abort, abort_early, abort_states, 49
                                                                                                                                           more
    cp_xf_r5_first_shift_negative                 First radix-5 pass, shift below 0                     NB, WB   3            0            transform_corners
-   cp_xf_r5_mid_shift_positive                   Middle radix-5 pass, shift above 0                    NB, WB   1,384        1,798        abort, abort_early, abort_states, 47
+   cp_xf_r5_mid_shift_positive                   Middle radix-5 pass, shift above 0                    NB, WB   1,439        1,894        abort, abort_early, abort_states, 54
                                                                                                                                           more
-   cp_xf_r5_mid_shift_zero                       Middle radix-5 pass, shift 0                          NB, WB   5,975        14           abort, abort_early, abort_states, 33
+   cp_xf_r5_mid_shift_zero                       Middle radix-5 pass, shift 0                          NB, WB   6,304        14           abort, abort_early, abort_states, 38
                                                                                                                                           more
-   cp_xf_r5_mid_shift_negative                   Middle radix-5 pass, shift below 0                    NB, WB   7,037        1,344        abort, abort_early, abort_states, 42
+   cp_xf_r5_mid_shift_negative                   Middle radix-5 pass, shift below 0                    NB, WB   7,373        1,428        abort, abort_early, abort_states, 49
                                                                                                                                           more
-   cp_xf_r5_last_shift_positive                  Last radix-5 pass, shift above 0                      NB, WB   6,760        1,327        abort, abort_early, abort_states, 46
+   cp_xf_r5_last_shift_positive                  Last radix-5 pass, shift above 0                      NB, WB   7,120        1,417        abort, abort_early, abort_states, 53
                                                                                                                                           more
    cp_xf_r5_last_shift_zero                      Last radix-5 pass, shift 0                            NB, WB   352          119          abort_early, capture_changes,
                                                                                                                                           corners, 15 more
    cp_xf_r5_last_shift_negative                  Last radix-5 pass, shift below 0                      NB, WB   85           132          sparse_spectra, transform_corners,
                                                                                                                                           transform_p8_shift, 3 more
-   cp_xf_p8_shift_positive                       8-point pass, shift above 0                           NB       7,109        -            abort, abort_early, abort_states, 33
+   cp_xf_p8_shift_positive                       8-point pass, shift above 0                           NB       7,469        -            abort, abort_early, abort_states, 38
                                                                                                                                           more
    cp_xf_p8_shift_zero                           8-point pass, shift 0                                 NB       4            -            transform_p8_shift
    cp_xf_p8_shift_negative                       8-point pass, shift below 0                           NB       85           -            sparse_spectra, transform_corners
-   cp_xf_p16_shift_positive                      16-point pass, shift above 0                          WB       -            1,446        transform_reduced, transform_reset,
-                                                                                                                                          transform_sqnr_20000, 13 more
+   cp_xf_p16_shift_positive                      16-point pass, shift above 0                          WB       -            1,536        transform_reduced, transform_reset,
+                                                                                                                                          transform_sqnr_20000, 15 more
    cp_xf_p16_shift_zero                          16-point pass, shift 0                                WB       -            0            None
    cp_xf_p16_shift_negative                      16-point pass, shift below 0                          WB       -            132          wb_zero_block, wb_zero_constant,
                                                                                                                                           zero_power
@@ -1146,8 +1152,8 @@ the sources give, so their exclusions apply to the wideband build alone.
                                                                                                                                           wb_zero_constant
    cp_xf_p2_shift_zero                           Radix-2 pass, shift 0                                 WB       -            24           transform_reduced, transform_reset,
                                                                                                                                           transform_sqnr_20000, 5 more
-   cp_xf_p2_shift_negative                       Radix-2 pass, shift below 0                           WB       -            1,545        transform_reduced, transform_reset,
-                                                                                                                                          transform_sqnr_20000, 13 more
+   cp_xf_p2_shift_negative                       Radix-2 pass, shift below 0                           WB       -            1,635        transform_reduced, transform_reset,
+                                                                                                                                          transform_sqnr_20000, 15 more
    cp_xf_pass_saturated                          A pass clips                                          NB, WB   2,808        0            transform_corners
    cp_store_component_clipped                    Stored component clips                                NB, WB   0            0            None
    cp_detect_peak_index_first                    Peak at sample index 0                                NB, WB   5            2            corners, detect_nb_200,
@@ -1164,7 +1170,7 @@ the sources give, so their exclusions apply to the wideband build alone.
                                                                                                                                           sparse_spectra, 3 more
    cp_detect_second_peak_outside_exclusion       Second peak at distance E + 1                         NB, WB   4            2            detect_nb_200, detect_nb_5000,
                                                                                                                                           detect_wb_20000, 6 more
-   cp_detect_detection_set                       Result with detection                                 NB, WB   54           15           abort, abort_early, abort_states, 37
+   cp_detect_detection_set                       Result with detection                                 NB, WB   62           17           abort, abort_early, abort_states, 44
                                                                                                                                           more
    cp_detect_detection_clear                     Result without detection                              NB, WB   24           8            abort, abort_early, back_to_back, 14
                                                                                                                                           more

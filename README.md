@@ -13,9 +13,9 @@ power-of-two Winograd passes in block floating point.
 This revision has every feature listed under Features and specified in the
 interface specification, in both builds, and no known data corruption. It is
 not a release. A release also needs a passing `make pnr` on every unit, whole
-or through partitions that together hold all of its logic, and some
-partitions still fail or have no routed result while some logic is in no
-partition (Anticosti-ACQ implementation and sign-off, section 4).
+or through partitions that together hold all of its logic. One partition has
+not been laid out, three passed on earlier RTL or constraints, and some logic
+is in no partition (Anticosti-ACQ implementation and sign-off, section 4).
 
 ## Block diagram
 
@@ -105,8 +105,8 @@ measured it.
 
 | Figure | Measured | Target | Measured by |
 | --- | --- | --- | --- |
-| Entries of `make ci` | every entry passes but the known failure `top_clip_reuse`. The last `.ci/run` (27 min 47 s on eight cores, 10,791 s of processor time in the tests) gave 98 passed and `coverage` failed on two exclusions of a function that had moved to the package. With them dropped, `coverage` passes on the data of that run | every entry | `make ci` |
-| `.ci/run` on two cores | 82 min 36 s (9,890 s of processor time) on the generate-loop `aq_mul`, before the seven capture tests were added. Not measured since, and those tests add about 800 s of processor time | 120 min | `.ci/run` |
+| Entries of `make ci` | every entry passes but the known failure `top_clip_reuse`. The last `.ci/run` (58 min 49 s on three cores beside a layout, 10,545 s of processor time in the tests) gave 99 passed | every entry | `make ci` |
+| `.ci/run` on two cores | 82 min 36 s (9,890 s of processor time) on the generate-loop `aq_mul`, before the capture tests of the block end and the START were added. Not measured since. The present suite takes 10,545 s of processor time, 88 min split evenly over two cores | 120 min | `.ci/run` |
 | Transform SQNR, worst of 200 vectors, 5,000 and 20,000 points | 88.74 dB and 86.72 dB | at least 70 dB | `transform_sqnr_5000`, `transform_sqnr_20000` |
 | Cycles per transform, 5,000 and 20,000 points | 5,357 and 26,130 | at most 6,000 and 27,500 | `transform_sqnr_5000`, `transform_sqnr_20000` |
 | Worst transform span in the engine, narrowband and wideband | 5,357 and 26,130 | at most 6,000 and 27,500 | `top_` entries of both builds |
@@ -123,10 +123,10 @@ measured it.
 | OK records against the detect reference on the recorded correlation outputs | equal in every field | bit-exact | `top_` entries of `make ci`, both builds |
 | Line and branch coverage of the RTL, whole design | 99.0 % and 98.8 % | 90 % | `coverage` |
 | Lowest unit coverage (host lines, store branches) | 97.1 % and 96.6 % | 90 % | `coverage` |
-| Cover points of the test plan hit in every build where they apply | 89 of 96, 7 excluded as unreachable | every point | `cover_points` |
+| Cover points of the test plan hit in every build where they apply | 90 of 97, 7 excluded as unreachable | every point | `cover_points` |
 | Mutants killed, 30 rows over every unit, half in control logic | 30 of 30, none waived | every row killed or waived, at most two waived | `mutants` of `make ci`, `make mutants` |
 | Worst setup slack at 600 MHz before placement, narrowband and wideband | +130.6 ps and +117.5 ps (a port-to-port path of the register port) | 0 ps or better | `make synth`, `make synth SYN_BUILD=wb` |
-| Layout at 600 MHz, 15 partitions | 13 of 15 pass: 9 on the present constraints, 4 of them on the present RTL and 5 on the two-stage multipliers in the earlier, formally equivalent form of `aq_mul`, and the host, the two-point and eight-point kernels and the detect result on earlier RTL or constraints. The capture has no routed result and the sixteen-point kernel has not been run | every unit, whole or in partitions | `make pnr` |
+| Layout at 600 MHz, 15 partitions | 14 of 15 pass: 11 on the present constraints, 6 of them on the present RTL (the capture among them, +22.8 ps setup at WC, +45.4 ps hold at BC, and the host) and 5 on the two-stage multipliers in the earlier, formally equivalent form of `aq_mul`, and the two-point and eight-point kernels and the detect result on earlier RTL or constraints. The sixteen-point kernel has not been run | every unit, whole or in partitions | `make pnr` |
 | Block completion, worst delay from the `fe_clk` edge of a block's last sample to the window registers, at 4.5 clk periods per `fe_clk` | 11 clk narrowband, 9 clk wideband | at most 1 `fe_clk` period and 8 clk (12.5 clk) | `top_capture_end_one_shot`, `top_capture_end_continuous`, `top_wb_capture_end` |
 | Refusal of a START written about 8 clk after `rst_n`, to the attempt taken with OKAY | 7.0 `fe_clk` periods at 5 MHz, 6.4 at 8 clk periods, each refusal answered in at most 7 clk | at most 8 `fe_clk` periods | `top_capture_start_reset`, `top_capture_start_reset_fast`, `top_wb_capture_start_reset` |
 | Gate level, reset from X | pass on both netlists | every output and control register known | `make gate-reset`, with `GATE_BUILD=wb` |
@@ -175,12 +175,6 @@ the document section that gives more.
   (Anticosti-ACQ top-level verification, section 3).
 - `aq_top` has not been laid out, so a path between units is timed only
   before placement (Anticosti-ACQ implementation and sign-off, section 2).
-- The capture partition has no routed layout. Its fourth run, on the
-  repaired capture and the present constraints, met setup (+0.75 ps at WC)
-  and hold after global routing, and its detailed router was stopped by the
-  machine's out-of-memory handler at 19.0 GB when other jobs started beside
-  it. It needs the machine to itself (Anticosti-ACQ implementation and
-  sign-off, section 4.6).
 - A front-end reset sampled at the edge right after a block's last sample
   drops that block, and the restart keeps its epoch (interface specification,
   section 10, and Anticosti-ACQ design review, case 33).
@@ -202,7 +196,8 @@ the document section that gives more.
   redrawn from the committed RTL (Mutation tests, section 3.3).
 - The whole replica and the whole store have not been laid out, because each
   would take longer than all other partitions together. Neither has the
-  sixteen-point kernel, and the two-point and eight-point kernels, the detect result and the host have not been laid out again
+  sixteen-point kernel, and the two-point and eight-point kernels and the
+  detect result have not been laid out again
   since their RTL changed, for want of layout time (Anticosti-ACQ
   implementation and sign-off, section 4.2).
 - A held exponent sum on a first pass that writes only -1 would not set the
@@ -232,7 +227,8 @@ the document section that gives more.
   its time on two cores, so CI does not check the detection rate on each
   landing (Anticosti-ACQ implementation and sign-off, section 5).
 - `.ci/run` took 82 min 36 s on two cores with the generate-loop form of
-  `aq_mul`, before the seven capture tests were added, and has not been timed
-  on two cores since. Those tests add about 800 s of processor time, which
-  leaves it inside the 120-minute limit by estimate, but not far inside it
+  `aq_mul`, before the capture tests of the block end and the START were
+  added, and has not been timed on two cores since. The present suite takes
+  10,545 s of processor time, 88 min split evenly over two cores, which is
+  inside the 120-minute limit by estimate, but not far inside it
   (Anticosti-ACQ implementation and sign-off, section 5).
