@@ -243,19 +243,56 @@ gate-top: gate-build-check
 # =============================================================================
 # Layout
 # =============================================================================
-# make pnr runs the same flow, configuration and constraints through routing
-# on one partition, selected by the variables of make synth, and then checks
-# the routed layout at both corners with syn/pnr_report.tcl. A partition is a
-# unit shell, possibly at reduced parameters, or a sub-module of a unit:
+# make pnr lays out every partition of PNR_PARTITIONS, which together hold
+# all the logic of every unit (Anticosti-ACQ implementation and sign-off,
+# section 4.2), one after another, each in build/pnr/<partition> with its log
+# in build/pnr/<partition>.log. A failing partition does not stop the others,
+# and make pnr fails unless every partition passes. PNR_PARTS runs some of
+# them, and make -j runs several at once (memory allows about two).
+#   make pnr
+#   make pnr PNR_PARTS="sequencer host"
+# A partition is a unit shell, possibly with some of its sub-modules laid out
+# first as hard blocks (PNR_BLOCKS), or a sub-module alone. Each runs the same
+# flow, configuration and constraints through routing, and is then checked at
+# both corners with syn/pnr_report.tcl.
+PNR_PARTITIONS := sequencer host capture replica transform store detect p16 p2
+
+PNR_TOP.sequencer    := aq_sequencer_flat
+PNR_PARAMS.sequencer := WIDEBAND=0
+PNR_TOP.host         := aq_host_flat
+PNR_PARAMS.host      := WIDEBAND=0
+PNR_TOP.capture      := aq_capture_flat
+PNR_PARAMS.capture   := WIDEBAND=0
+PNR_TOP.replica      := aq_replica_flat
+PNR_PARAMS.replica   := WIDEBAND=0
+PNR_TOP.transform    := aq_transform_flat
+PNR_PARAMS.transform := N1=8 R5_DIGITS=4
+PNR_BLOCKS.transform := aq_xf_cmul aq_xf_p8 aq_xf_wino5
+PNR_TOP.store        := aq_spectrum_store_flat
+PNR_PARAMS.store     := WIDEBAND=0
+PNR_BLOCKS.store     := aq_store_cmul
+PNR_TOP.detect       := aq_detect_flat
+PNR_PARAMS.detect    := WIDEBAND=0
+PNR_BLOCKS.detect    := aq_detect_lane aq_detect_topk
+PNR_TOP.p16          := aq_xf_p16
+PNR_PARAMS.p16       :=
+PNR_BLOCKS.p16       := aq_xf_wino8
+PNR_TOP.p2           := aq_xf_p2
+PNR_PARAMS.p2        :=
+
+PNR_PARTS ?= $(PNR_PARTITIONS)
+PNR_ROOT   = $(abspath $(BUILD))/pnr
+
+# One partition alone is still laid out by giving its top, as make synth
+# takes it, and PNR_WORK then defaults to build/pnr/<top>:
 #   make pnr SYN_TOP=aq_spectrum_store_flat SYN_FLIST=syn/aq_syn_units.f \
-#            SYN_PARAMS="WIDEBAND=1 R5_DIGITS=2"
+#            SYN_PARAMS="WIDEBAND=0" PNR_BLOCKS=aq_store_cmul
 #   make pnr SYN_TOP=aq_detect_lane SYN_FLIST=syn/aq_syn_units.f SYN_PARAMS=
 # PNR_BLOCKS lays out the named sub-modules first, each alone, and places
 # them in the partition as hard macros. Every block then needs its own pass.
-#   make pnr SYN_TOP=aq_spectrum_store_flat SYN_FLIST=syn/aq_syn_units.f \
-#            SYN_PARAMS="WIDEBAND=0" PNR_BLOCKS=aq_store_cmul
-# make pnr-report checks a finished run again, and PNR_WORK points it at a
-# run made elsewhere.
+# make pnr-report checks finished runs again, every partition of PNR_PARTS,
+# or the one run that SYN_TOP names (PNR_WORK points it at a run made
+# elsewhere).
 PNR_CORES  ?= 4
 PNR_BLOCKS ?=
 PNR_WORK   ?= $(abspath $(BUILD))/pnr/$(SYN_TOP)
@@ -273,7 +310,70 @@ pnr_block_flow = $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile \
                  SYN_TOP=$(SYN_TOP) SYN_FLIST=$(SYN_FLIST) \
                  DESIGN_NAME=$(1) DESIGN_NICKNAME=$(SYN_TOP)_$(1)
 
-.PHONY: pnr pnr-report
+.PHONY: pnr pnr-report pnr-one pnr-report-one pnr-parts pnr-check-parts
+
+ifeq ($(origin SYN_TOP),command line)
+pnr: pnr-one
+pnr-report: pnr-report-one
+else
+pnr: pnr-parts
+pnr-report: pnr-report-parts
+endif
+
+pnr-check-parts:
+	@test -n "$${FLOW_HOME:-}" || { echo "pnr: FLOW_HOME is not set"; exit 1; }
+	@test -n "$(strip $(PNR_PARTS))" || { echo "pnr: PNR_PARTS is empty"; exit 1; }
+	@for part in $(PNR_PARTS); do \
+	  case " $(PNR_PARTITIONS) " in *" $$part "*) ;; \
+	    *) echo "pnr: no partition $$part, the partitions are $(PNR_PARTITIONS)"; exit 1;; esac; \
+	done
+
+# Each partition's run writes its exit status, and the summary reads them
+pnr_part_args = SYN_TOP=$(PNR_TOP.$(1)) SYN_FLIST=syn/aq_syn_units.f \
+                SYN_PARAMS="$(PNR_PARAMS.$(1))" PNR_BLOCKS="$(PNR_BLOCKS.$(1))" \
+                PNR_WORK=$(PNR_ROOT)/$(1)
+
+pnr_summary = status=0; \
+	for part in $(PNR_PARTS); do \
+	  if [ "$$(cat $(PNR_ROOT)/$$part.$(1) 2>/dev/null)" = 0 ]; then \
+	    echo "pnr: partition $$part pass"; \
+	  else \
+	    echo "pnr: partition $$part fail, see $(PNR_ROOT)/$$part.$(2)"; status=1; \
+	  fi; \
+	done; \
+	passed=0; for part in $(PNR_PARTS); do \
+	  [ "$$(cat $(PNR_ROOT)/$$part.$(1) 2>/dev/null)" = 0 ] && passed=$$((passed + 1)); \
+	done; \
+	echo "RESULT: pnr $$passed of $(words $(PNR_PARTS)) partitions pass"; \
+	exit $$status
+
+pnr-parts: pnr-check-parts
+	@mkdir -p $(PNR_ROOT)
+	@rm -f $(foreach part,$(PNR_PARTS),$(PNR_ROOT)/$(part).status)
+	@$(MAKE) --no-print-directory -k $(addprefix pnr-part-,$(PNR_PARTS)) || true
+	@$(call pnr_summary,status,log)
+
+pnr-report-parts: pnr-check-parts
+	@mkdir -p $(PNR_ROOT)
+	@rm -f $(foreach part,$(PNR_PARTS),$(PNR_ROOT)/$(part).report_status)
+	@$(MAKE) --no-print-directory -k $(addprefix pnr-report-part-,$(PNR_PARTS)) || true
+	@$(call pnr_summary,report_status,report.log)
+
+pnr-part-%:
+	@mkdir -p $(PNR_ROOT)
+	@echo "pnr: partition $* started $$(date -u '+%F %T') UTC"
+	@status=0; $(MAKE) --no-print-directory pnr-one $(call pnr_part_args,$*) \
+	  > $(PNR_ROOT)/$*.log 2>&1 || status=$$?; \
+	echo $$status > $(PNR_ROOT)/$*.status; \
+	echo "pnr: partition $* ended $$(date -u '+%F %T') UTC with status $$status"; \
+	grep -E '^(RESULT|FAIL|pnr:)' $(PNR_ROOT)/$*.log || tail -5 $(PNR_ROOT)/$*.log
+
+pnr-report-part-%:
+	@mkdir -p $(PNR_ROOT)
+	@status=0; $(MAKE) --no-print-directory pnr-report-one $(call pnr_part_args,$*) \
+	  > $(PNR_ROOT)/$*.report.log 2>&1 || status=$$?; \
+	echo $$status > $(PNR_ROOT)/$*.report_status; \
+	grep -E '^(RESULT|FAIL|pnr:)' $(PNR_ROOT)/$*.report.log || tail -5 $(PNR_ROOT)/$*.report.log
 
 # The blocks are built ahead of the top, because the top's synthesis reads
 # their Liberty files in syn/synth_blocks.tcl, which the flow does not know
@@ -281,7 +381,7 @@ pnr_block_flow = $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile \
 # which it writes only without CORNERS, and make would run the whole block
 # again for as long as that file is missing. The WC model is copied there,
 # and nothing reads it.
-pnr:
+pnr-one:
 	@test -n "$${FLOW_HOME:-}" || { echo "pnr: FLOW_HOME is not set"; exit 1; }
 	rm -rf $(PNR_WORK) && mkdir -p $(PNR_WORK)
 ifneq ($(PNR_BLOCKS),)
@@ -292,10 +392,10 @@ ifneq ($(PNR_BLOCKS),)
 endif
 	$(PNR_FLOW) finish > $(PNR_WORK)/flow.log 2>&1 || \
 	  { tail -30 $(PNR_WORK)/flow.log; echo "pnr: flow failed, see $(PNR_WORK)/flow.log"; exit 1; }
-	@$(MAKE) --no-print-directory pnr-report
+	@$(MAKE) --no-print-directory pnr-report-one
 
 # OpenROAD's exit status is lost in the flow's tee, so the result line decides
-pnr-report:
+pnr-report-one:
 	@test -n "$${FLOW_HOME:-}" || { echo "pnr: FLOW_HOME is not set"; exit 1; }
 	@status=0; \
 	for block in $(PNR_BLOCKS); do \

@@ -87,6 +87,7 @@ export GDS_ALLOW_EMPTY  = fake.*
 # must be those of every one of its instances in the top.
 SYN_BLOCK_PARAMS.aq_store_cmul = LEFT_MAX=16 AMOUNT_W=5
 SYN_BLOCK_PARAMS.aq_xf_cmul    = TW_W=19
+SYN_BLOCK_PARAMS.aq_xf_wino8   = IN_W=21 FRAC_W=5 OUT_W=30
 
 syn_block_dir  = $(WORK_HOME)/results/$(PLATFORM)/$(DESIGN_NICKNAME)_$(1)/$(FLOW_VARIANT)
 syn_block_libs = $(foreach block,$(SYN_BLOCKS),$(call syn_block_dir,$(block))/$(block)_$(1).lib)
@@ -107,11 +108,19 @@ export CORE_MARGIN       = 2
 export PLACE_DENSITY     = 0.55
 export MACRO_PLACE_HALO  = 2 2
 
+# The detect lane as a hard block routes on M2 to M5 only, and its 56 RAMs
+# block M1 to M4, so only M5 crosses them. At 40 % the global router's maze
+# stage found no path for a net in the narrow channels between the RAM
+# columns (GRT-0183), so the lane gets a larger core and wider channels.
+ifeq ($(SYN_HARD_BLOCK)-$(DESIGN_NAME),1-aq_detect_lane)
+export CORE_UTILIZATION = 25
+endif
+
 # The flow reads this only when the netlist has macros, so partitions
-# without macros do not change. The columns need every macro's pins on one
-# vertical edge, which a block's pins are not, so with blocks the flow's own
-# macro placer places the blocks and the RAMs.
-export MACRO_PLACEMENT_TCL = $(if $(SYN_BLOCKS),,$(SYN_HOME)/macro_place.tcl)
+# without macros do not change. The RAM columns need every RAM's pins on one
+# vertical edge, and the hard blocks of SYN_BLOCKS, whose pins are on every
+# edge, stand in their own columns at the right of the core.
+export MACRO_PLACEMENT_TCL = $(SYN_HOME)/macro_place.tcl
 
 # -----------------------------------------------------------------------------
 # Power grid and routing layers of blocks
