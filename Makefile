@@ -269,11 +269,13 @@ PNR_TOP.transform    := aq_transform_flat
 PNR_PARAMS.transform := N1=8 R5_DIGITS=4
 PNR_BLOCKS.transform := aq_xf_cmul aq_xf_p8 aq_xf_wino5
 PNR_TOP.store        := aq_spectrum_store_flat
-PNR_PARAMS.store     := WIDEBAND=0
+PNR_PARAMS.store     := WIDEBAND=1 R5_DIGITS=2
 PNR_BLOCKS.store     := aq_store_cmul
 PNR_TOP.detect       := aq_detect_flat
-PNR_PARAMS.detect    := WIDEBAND=0
+PNR_PARAMS.detect    := WIDEBAND=0 R5_DIGITS=3
 PNR_BLOCKS.detect    := aq_detect_lane aq_detect_topk
+PNR_BLOCK_PARAMS.detect := aq_detect_lane:BEATS=200,SLOTS=7,ACC_W=30,AMOUNT_W=6 \
+                           aq_detect_topk:DEPTH=10,VALUE_W=30,INDEX_W=8
 PNR_TOP.p16          := aq_xf_p16
 PNR_PARAMS.p16       :=
 PNR_BLOCKS.p16       := aq_xf_wino8
@@ -328,10 +330,15 @@ pnr-check-parts:
 	    *) echo "pnr: no partition $$part, the partitions are $(PNR_PARTITIONS)"; exit 1;; esac; \
 	done
 
-# Each partition's run writes its exit status, and the summary reads them
+# Each partition's run writes its exit status, and the summary reads them.
+# A block whose instances differ from its defaults and from syn/config.mk
+# gets its parameters from PNR_BLOCK_PARAMS.<partition>, as
+# block:NAME=VALUE,NAME=VALUE.
+pnr_block_param_args = $(foreach entry,$(PNR_BLOCK_PARAMS.$(1)), \
+                         "SYN_BLOCK_PARAMS.$(firstword $(subst :, ,$(entry)))=$(subst $(comma), ,$(word 2,$(subst :, ,$(entry))))")
 pnr_part_args = SYN_TOP=$(PNR_TOP.$(1)) SYN_FLIST=syn/aq_syn_units.f \
                 SYN_PARAMS="$(PNR_PARAMS.$(1))" PNR_BLOCKS="$(PNR_BLOCKS.$(1))" \
-                PNR_WORK=$(PNR_ROOT)/$(1)
+                PNR_WORK=$(PNR_ROOT)/$(1) $(call pnr_block_param_args,$(1))
 
 pnr_summary = status=0; \
 	for part in $(PNR_PARTS); do \

@@ -83,8 +83,8 @@ once (all usable cores by default).
 | `make nb-sweep-200` | The narrowband detection sweep of 200 trials, in four parts and a combining check |
 | `make -j3 wb-sweep-200` | The wideband detection sweep of 200 trials, in 20 parts and a combining run |
 | `make synth` | The OpenROAD flow on ASAP7 to a timing report at the slow corner, for the narrowband `aq_top`, `SYN_BUILD=wb`, or another top through `SYN_TOP`, `SYN_FLIST` and `SYN_PARAMS`, failing unless the clocks run at the build's sign-off periods |
-| `make pnr` | One layout partition through routing, checked at both corners and at the build's sign-off clock periods (`PNR_BLOCKS` adds hard blocks) |
-| `make pnr-report` | The check of a finished `make pnr` run, again |
+| `make pnr` | Every layout partition through routing, each checked at both corners and at the build's sign-off clock periods, failing unless all pass (`PNR_PARTS` selects some, and `SYN_TOP` with the variables of `make synth` lays out another top alone) |
+| `make pnr-report` | The checks of finished `make pnr` runs, again |
 | `make gate-reset` | The netlist of `make synth` from X through reset in Icarus Verilog (`GATE_BUILD=wb` for the wideband netlist) |
 | `make gate-top` | Top-level tests on the netlist of `make synth` in Verilator |
 | `make lint-asap7`, `make ram-asap7` | Lint of the tiled ASAP7 RAM wrappers, and a run of them against the behavioral wrappers |
