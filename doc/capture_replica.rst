@@ -229,10 +229,9 @@ The group registers load only on a read, so ``rdata`` holds the last word
 read through writes and idle clocks, as in the behavioral model, which
 delays its read register by two clocks.
 
-The split removes the macro outputs from the paths to the port, but it has
-not yet been shown to close the capture at 600 MHz in layout. Anticosti-ACQ
-implementation and sign-off, section 4.6, keeps the layout figures of the
-capture.
+The split removes the macro outputs from the paths to the port, and the
+capture passes its layout at 600 MHz with it (Anticosti-ACQ implementation
+and sign-off, section 4.6).
 
 2.6 Ports
 ---------

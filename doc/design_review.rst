@@ -95,7 +95,8 @@ the review showed. The repair of case 28 then changed from a hold of the
 register port to the refusal of a START while the sample FIFO is in reset,
 which also repairs case 30. The refusal was reviewed by reading the register
 file, the capture's reset path and the specification, without simulation,
-and cases 34 and 35 are what that review showed.
+and cases 34 and 35 are what that review showed. Case 36 comes from a run
+of ``make synth`` and ``make pnr`` from a clean checkout.
 
 .. table:: Table 2. Findings on later changes
 
@@ -173,4 +174,9 @@ and cases 34 and 35 are what that review showed.
                                                                                         answered SLVERR and changes neither MODE nor START, and that a
                                                                                         write response is held until taken. A cover point counts refused
                                                                                         STARTs.
+   36   ``make pnr`` with no variables laid out ``aq_top`` whole,             medium    ``make pnr`` lays out the partitions that together hold the         ``make pnr``, Anticosti-ACQ
+        and its 405 RAMs left the macro columns channels of                             logic of every unit, some with hard blocks placed by the            implementation and sign-off,
+        -12.0 um, so it stopped at macro placement. The partitions                      column script, and fails unless every partition passes.             section 4.5
+        were laid out by commands of their own, so no target failed
+        when a unit was missing.
    ===  ====================================================================  ========  ==================================================================  ==========================================

@@ -16,11 +16,12 @@ from flip-flops. Synthesis is timed at the slow corner (WC), and a layout at
 WC and at the fast corner (BC).
 
 The whole design of each build has been synthesized and simulated at gate
-level, but it has not been laid out. A layout of 60,000 cells needs about
-18 GB, so the design is laid out in partitions of up to about 50,000 cells
-(section 4). A release needs a passing layout of every unit, whole or through
-partitions that together hold all of its logic. None of these steps is part
-of ``make ci``, whose run time is given in section 5.
+level. It is laid out in the partitions of section 4, which together hold
+the logic of every unit, because the layout of the capture alone, with
+21,639 cells and 40 RAMs, took 19.2 GB of the layout machine's 24 GB, and
+the whole design has 374,295 cells and 405 RAMs. A release needs a passing
+layout of every partition. None of these steps is part of ``make ci``, whose
+run time is given in section 5.
 
 Table 1 lists the steps and the targets that run them.
 
@@ -32,8 +33,8 @@ Table 1 lists the steps and the targets that run them.
    Synthesis of aq_top             ``make synth``, ``make synth SYN_BUILD=wb``     2
    Netlist from X through reset    ``make gate-reset``                             3
    Top-level tests on the netlist  ``make gate-top``                               3
-   Layout of one partition         ``make pnr``                                    4
-   Check of a finished layout      ``make pnr-report``                             4
+   Layout of every partition       ``make pnr``                                    4
+   Check of finished layouts       ``make pnr-report``                             4
    Run time of make ci             ``.ci/run``                                     5
    ==============================  ==============================================  =======
 
@@ -123,22 +124,13 @@ An earlier narrowband run missed 600 MHz by 2,096 ps, mostly on the detect
 lane index, the transform multipliers and the store bank enables, and those
 paths were then pipelined or duplicated.
 
-``aq_top`` has not been laid out, so a path between units is timed only here,
-before placement. The layout partitions see their neighbours only through
-the port budgets of section 4.3.
+``aq_top`` is laid out only in partitions, so a path between units is timed
+only here, before placement. The layout partitions see their neighbours only
+through the port budgets of section 4.3.
 
-The runs of Table 2 were checked by the period check, and so were the rerun
-of the cell sum (section 4.1), the host row of Table 7, the host layout of
-Table 9 and the fifth capture layout (section 4.6). Every other run recorded in this document predates it. The periods of those runs are known only as the defaults of the
-commands given. Before the check, no command in this document or in the
-history of the repository set ``SYN_CLK_PERIOD`` or ``SYN_FE_PERIOD``.
-``SYN_CLK_PERIOD`` has been 1,666 ps in ``syn/config.mk`` since the flow was
-added, and ``make synth SYN_BUILD=wb`` has passed an fe_clk period of
-50,000 ps since ``SYN_BUILD`` was added, before the first wideband run was
-recorded. The reports of these runs printed the clk period beside the worst
-setup slack but compared none, and no run log is kept, so no committed record
-shows that they used the defaults. The periods that the tables of sections 2
-and 4 give for them are those defaults.
+The runs of Table 2 and every layout of section 4 were checked by the period
+check. Most flat sizes of Table 8 predate it, and their periods are the
+defaults of ``syn/config.mk``, 1,666 ps for clk since the flow was added.
 
 3. Gate-level simulation
 ========================
@@ -308,20 +300,24 @@ wrappers, the macro models and ``AQ_ASAP7`` defined, given to
 4.1 Flow and pass conditions
 ----------------------------
 
-``make pnr`` takes one partition through the flow to a routed layout, with
-the configuration and constraints that ``make synth`` uses. The variables of
-``make synth`` select the partition, for example a unit through its
-flat-port shell in ``rtl/lint``::
-
-   make pnr SYN_TOP=aq_sequencer_flat SYN_FLIST=syn/aq_syn_units.f SYN_PARAMS="WIDEBAND=0"
-
-The flow runs under ``build/pnr/<top>`` (``PNR_WORK`` moves it) with
+``make pnr`` lays out the partitions of Table 7 one after another, each in
+``build/pnr/<partition>`` with its log in ``build/pnr/<partition>.log``, and
+passes only if every partition passes. A failing partition does not stop the
+others, and the run ends with a line per partition and ``RESULT: pnr N of M
+partitions pass``. ``PNR_PARTS`` selects some of the partitions, and
+``make -j2 pnr`` runs two at once. Each partition runs the flow with the
+configuration and constraints of ``make synth`` through routing, with
 ``PNR_CORES`` threads (4 by default). The script ``syn/pnr_report.tcl`` then
-loads the final database with the extracted parasitics and prints the figures
-of sections 4.4 and 4.5, and ``make pnr`` fails unless it ends with a pass.
-``make pnr-report`` repeats the check on a finished run. A run passes only if
-every condition of Table 6 holds, and a missing report, section or figure is
-a failure.
+loads the final database with the extracted parasitics and prints the
+figures of section 4.5, and a partition passes only if every condition of
+Table 6 holds for its top and for each of its hard blocks. A missing report,
+section or figure is a failure. ``make pnr-report`` repeats the checks on
+finished runs.
+
+Another top is laid out alone by giving it as ``make synth`` takes it, and
+its run is then made in ``build/pnr/<top>`` (``PNR_WORK`` moves it)::
+
+   make pnr SYN_TOP=aq_detect_lane SYN_FLIST=syn/aq_syn_units.f SYN_PARAMS=
 
 .. table:: Table 6. Layout pass conditions
 
@@ -344,153 +340,103 @@ The clock check reads the periods from the final constraints of the run and
 compares them with the sign-off periods that ``syn/config.mk`` exports for
 the build (section 2), which ``SYN_CLK_PERIOD`` and ``SYN_FE_PERIOD`` do not
 change. A layout made at another period therefore fails even where it meets
-timing, and so does ``make pnr-report`` on such a run, with or without the
-override on its command line.
-
-The cell sum was laid out again with the check, and the command below passes
-with clk at 1,666 ps in 12 minutes and 1.4 GB. It gives every figure of the
-cell sum column of Table 9 again. The same command with
-``SYN_CLK_PERIOD=2000`` and its own ``PNR_WORK`` meets setup and hold at both
-corners at 2,000 ps (+789.0 ps setup at WC, +58.7 ps hold at BC) and fails
-the clock check::
-
-   make pnr PNR_CORES=2 SYN_TOP=aq_detect_cell_sum SYN_FLIST=syn/aq_syn_units.f SYN_PARAMS=
-
-The host layout of Table 9 and the fifth capture run of section 4.6 were
-checked as well. Every other run of
-sections 4.2 to 4.7 predates the check. Those runs were
-made by the commands given, which set no period, and ``make pnr`` has never
-passed a period to the flow. The periods that the tables give for them are
-therefore the defaults of ``syn/config.mk`` (section 2). The reports of the
-runs that reached the final check printed the periods without comparing
-them, and no run log is kept, so no committed record shows that the defaults
-were used. The rerun of the cell sum repeats its slack figures, which a clk
-period other than 1,666 ps would have changed, and that column at least
-agrees with 1,666 ps.
+timing.
 
 The macros of a partition are placed by ``syn/macro_place.tcl``, which the
-flow runs just before its own macro placer. The macros stand in columns of
-back-to-back pairs, one in R0 and one in MY, so that the pin edge of every
-macro faces a channel, and each column holds as many tiers as the core height
+flow runs just before its own macro placer. The RAM macros stand in columns
+of back-to-back pairs, one in R0 and one in MY, so that the pin edge of every
+RAM faces a channel, and each column holds as many tiers as the core height
 allows. The spare width and height are shared evenly among the channels and
 the gaps between tiers, the core edges included. The script stops with an
 error when a channel would be narrower than the two halos plus one vertical
-routing track for each pin that faces it. Every macro is fixed, so the flow's
+routing track for each pin that faces it. Hard blocks (section 4.4) have
+pins on every edge and stand in their own columns at the right edge of the
+core. Each is kept from its neighbours and the core edge by the two halos
+plus one routing track for each pin on the facing edge, and the RAM columns
+take the width to their left. Every macro and block is fixed, so the flow's
 own placer finds nothing to place and skips. A partition without macros does
-not run the script.
+not run the script. The RAM placement of a partition without blocks is the
+one the script gave before it took blocks, which the floorplans of the
+capture with both forms of the script showed macro by macro.
 
 4.2 Partitions
 --------------
 
-A partition is a unit through its flat-port shell, possibly at reduced
-parameters, or one of a unit's own sub-modules, which has flat ports and the
-narrowband parameters by default. Table 7 gives the size of each candidate
-from ``make synth`` with ``SYN_FLIST=syn/aq_syn_units.f`` and the top and
-parameters shown, before placement and with ideal clocks, with the port
-budgets of section 4.3 and the default clock periods of section 2. The rows
-of the carrier lane, the transform kernels and twiddle multiplier, the store
-product lane, the detect lane and result and the host are of the two-stage
-multipliers in the earlier form of the ``aq_mul`` tree (section 5.1), except
-the host, which is of the present RTL. The other rows (capture, whole replica, transform, radix-5 kernel,
-store, detect, top-K list, cell sum, merge and sequencer) were run before
-every multiplier spanned two stages, and the whole units among them contain
-multipliers that have changed since. The capture and the cell sum were
-synthesized again with the period check, and both passed with the figures
-of their rows.
+A unit is laid out whole where its synthesis (Table 8) has fewer than 40,000
+cells. A larger unit
+is laid out at a reduced size where that size holds all of its logic, and
+with its larger sub-modules laid out first as hard blocks (section 4.4), so
+that the partitions of Table 7 together hold all the logic of every unit of
+the narrowband build. The lane multiplexer of ``aq_top``, its only logic
+outside the units, is placed in front of the transform in the transform's
+shell (``rtl/lint/aq_transform_flat.sv``). The wideband build differs from
+the narrowband one in its parameters, except for the sixteen-point and
+two-point kernels of its 32-point pass, which only it contains, and those
+two are partitions of their own. The store is laid out as the wideband build
+at 800 points. The wideband units at their own full sizes are not laid out.
 
-.. table:: Table 7. Synthesis of the candidate partitions
+Table 7 lists the partitions of ``make pnr``. Every top is read with
+``SYN_FLIST=syn/aq_syn_units.f``, and the blocks are built with the
+parameters shown, which ``syn/synth_blocks.tcl`` checks against every
+instance.
 
-   =============================  ==============================================================  ==============  ======  =================  ===============================
-   Unit or sub-module             Top and parameters                                              Standard cells  Macros  Worst setup slack  Clock periods
-   =============================  ==============================================================  ==============  ======  =================  ===============================
-   Capture, with the fe_clk side  ``aq_capture_flat``, ``WIDEBAND=0``                             13,518          40      +535.7 ps          clk 1,666 ps, fe_clk 200,000 ps
-   Replica                        ``aq_replica_flat``, ``WIDEBAND=0``                             38,489          0       +280.1 ps          clk 1,666 ps
-   Replica carrier lane           ``aq_replica_carrier``                                          3,140           0       +497.1 ps          clk 1,666 ps
-   Transform                      ``aq_transform_flat``, ``N1=8 R5_DIGITS=4``                     122,955         40      +674.7 ps          clk 1,666 ps
-   Transform                      ``aq_transform_flat``, ``N1=8 R5_DIGITS=2``                     154,368         0       +676.9 ps          clk 1,666 ps
-   Radix-5 kernel                 ``aq_xf_r5``, ``N2=25``                                         75,795          0       +793.7 ps          clk 1,666 ps
-   Radix-5 twiddle multiplier     ``aq_xf_cmul``, ``TW_W=19``                                     12,411          0       +260.0 ps          clk 1,666 ps
-   Radix-5 Winograd core          ``aq_xf_wino5``                                                 16,619          0       +129.3 ps          clk 1,666 ps
-   Eight-point kernel             ``aq_xf_p8``                                                    21,269          0       +743.9 ps          clk 1,666 ps
-   Sixteen-point kernel           ``aq_xf_p16``                                                   66,283          0       +654.1 ps          clk 1,666 ps
-   Two-point kernel               ``aq_xf_p2``                                                    23,859          0       +494.3 ps          clk 1,666 ps
-   Spectrum store                 ``aq_spectrum_store_flat``, ``WIDEBAND=0``                      83,241          45      +251.6 ps          clk 1,666 ps
-   Spectrum store                 ``aq_spectrum_store_flat``, ``WIDEBAND=0 R5_DIGITS=2``          106,340         5       +78.0 ps           clk 1,666 ps
-   Spectrum store                 ``aq_spectrum_store_flat``, ``WIDEBAND=1 R5_DIGITS=2``          58,147          10      +188.3 ps          clk 1,666 ps
-   Store product lane             ``aq_store_cmul``, ``LEFT_MAX=16 AMOUNT_W=5``                   7,853           0       +695.8 ps          clk 1,666 ps
-   Detect                         ``aq_detect_flat``, ``WIDEBAND=0``                              104,975         280     +558.4 ps          clk 1,666 ps
-   Detect                         ``aq_detect_flat``, ``WIDEBAND=1 R5_DIGITS=2``                  59,117          10      +454.8 ps          clk 1,666 ps
-   Detect lane                    ``aq_detect_lane``                                              9,942           56      +710.4 ps          clk 1,666 ps
-   Detect top-K list              ``aq_detect_topk``                                              6,041           0       +571.0 ps          clk 1,666 ps
-   Detect cell sum                ``aq_detect_cell_sum``                                          1,267           0       +739.9 ps          clk 1,666 ps
-   Detect merge                   ``aq_detect_merge``                                             19,419          0       +661.9 ps          clk 1,666 ps
-   Detect result                  ``aq_detect_result``                                            9,536           0       +317.7 ps          clk 1,666 ps
-   Sequencer                      ``aq_sequencer_flat``, ``WIDEBAND=0``                           11,533          0       +155.4 ps          clk 1,666 ps
-   Host                           ``aq_host_flat``, ``WIDEBAND=0``                                8,646           0       +121.9 ps          clk 1,666 ps
-   =============================  ==============================================================  ==============  ======  =================  ===============================
+.. table:: Table 7. Partitions of make pnr
 
-Fewer transform points do not make a unit smaller. An array of 4,096 bits or
-less is built from flip-flops instead of a macro, so the store at 200 points
-has more cells than at 5,000. The radix-5 kernel alone has 75,795 cells at
-its shortest length, and the wideband detect still has 59,117. The transform
-and detect are therefore split at their sub-modules. The replica and the
-store are represented by one of the five identical lanes of their own
-sub-modules, the carrier lane and the conjugate product, because the whole
-replica (38,489 cells) and the smallest store whose banks are all macros (the
-wideband build at 800 points, 58,147 cells) would each take longer than the
-other partitions together.
+   ==============  ================================  ==============================================  ========================================
+   Partition       Top and parameters                Hard blocks and their parameters                Holds
+   ==============  ================================  ==============================================  ========================================
+   ``sequencer``   ``aq_sequencer_flat``,            None                                            The whole sequencer
+                   ``WIDEBAND=0``
+   ``host``        ``aq_host_flat``, ``WIDEBAND=0``  None                                            The whole host with its AXI ports
+   ``capture``     ``aq_capture_flat``,              None                                            The whole capture with its 40 snapshot
+                   ``WIDEBAND=0``                                                                    RAMs, the only partition with fe_clk
+   ``replica``     ``aq_replica_flat``,              None                                            The whole replica
+                   ``WIDEBAND=0``
+   ``transform``   ``aq_transform_flat``,            ``aq_xf_cmul`` (``TW_W=19``, 4 instances),      The whole transform at 5,000 points and
+                   ``N1=8 R5_DIGITS=4``              ``aq_xf_p8``, ``aq_xf_wino5``                   the lane multiplexer of ``aq_top``
+   ``store``       ``aq_spectrum_store_flat``,       ``aq_store_cmul`` (``LEFT_MAX=16 AMOUNT_W=5``,  The whole store at 800 points, with 4
+                   ``WIDEBAND=1 R5_DIGITS=2``        5 instances)                                    slots
+   ``detect``      ``aq_detect_flat``,               ``aq_detect_lane`` (``BEATS=200 SLOTS=7         The whole detect at 1,000 points, with
+                   ``WIDEBAND=0 R5_DIGITS=3``        ACC_W=30 AMOUNT_W=6``, 5 instances),            7 accumulator slots
+                                                     ``aq_detect_topk`` (``DEPTH=10 VALUE_W=30
+                                                     INDEX_W=8``, 5 instances)
+   ``p16``         ``aq_xf_p16``                     ``aq_xf_wino8`` (``IN_W=21 FRAC_W=5             The wideband sixteen-point kernel
+                                                     OUT_W=30``)
+   ``p2``          ``aq_xf_p2``                      None                                            The wideband two-point kernel
+   ==============  ================================  ==============================================  ========================================
 
-Table 8 lists each partition, the reason for it and the state of its layout.
+Table 8 gives the flat sizes that decide how each unit is laid out, from
+``make synth`` with ``SYN_FLIST=syn/aq_syn_units.f``, before placement. These
+syntheses are of the RTL before every multiplier became one two-stage
+``aq_mul``, which changes the counts by a few percent, and the host row is
+of the present RTL.
 
-.. table:: Table 8. Partitions
+.. table:: Table 8. Flat sizes of the units and kernels
 
-   ==============================  ==============================================  ========================================  ==================================================
-   Partition                       Top and parameters                              Why                                       Layout
-   ==============================  ==============================================  ========================================  ==================================================
-   Sequencer                       ``aq_sequencer_flat``, ``WIDEBAND=0``           Whole unit                                Pass, present constraints (second run)
-   Host                            ``aq_host_flat``, ``WIDEBAND=0``                Whole unit, with the AXI ports            Pass, present RTL and constraints
-   Capture                         ``aq_capture_flat``, ``WIDEBAND=0``             Whole unit with its 40 snapshot macros,   Pass, present RTL and constraints (fifth run,
-                                                                                   the only partition with fe_clk and the    section 4.6)
-                                                                                   clock crossings
-   Replica carrier lane            ``aq_replica_carrier``                          One of five carrier NCO and wipe-off      Pass, two-stage multipliers (third run)
-                                                                                   lanes
-   Transform twiddle multiplier    ``aq_xf_cmul``, ``TW_W=19``                     One of the four identical multipliers of  Pass, two-stage multipliers
-                                                                                   the radix-5 kernel
-   Transform eight-point kernel    ``aq_xf_p8``                                    The narrowband power-of-two kernel        Pass, earlier constraints and RTL. Not laid
-                                                                                                                             out on the two-stage multipliers
-   Transform Winograd core         ``aq_xf_wino5``                                 The rest of the radix-5 kernel's          Pass, two-stage multipliers (third run; the first
-                                                                                   arithmetic                                failed hold at BC by 1.4 ps)
-   Transform two-point kernel      ``aq_xf_p2``                                    The two twiddled radix-2 butterflies of   Pass, present constraints, before the two-stage
-                                                                                   the wideband 32-point pass                multipliers. Not laid out again
-   Transform sixteen-point kernel  ``aq_xf_p16``                                   The split-radix 16-point kernel of the    Not run
-                                                                                   wideband build
-   Store product lane              ``aq_store_cmul``, ``LEFT_MAX=16 AMOUNT_W=5``   One of five conjugate multipliers, with   Pass, two-stage multipliers (third run)
-                                                                                   the parameters of the store
-   Detect lane                     ``aq_detect_lane``                              One of five lanes, at full size with      Pass, two-stage multipliers (third run; the first
-                                                                                   seven accumulator slots of 1,000 words    was stopped in detailed routing)
-   Detect merge                    ``aq_detect_merge``                             Whole sub-module                          Pass, present constraints
-   Detect result                   ``aq_detect_result``                            Whole sub-module                          Pass, earlier constraints and RTL. Not laid out
-                                                                                                                             on the two-stage multipliers
-   Detect top-K list               ``aq_detect_topk``                              One of five lists                         Pass, present constraints (second run)
-   Detect cell sum                 ``aq_detect_cell_sum``                          Whole sub-module                          Pass, present constraints
-   ==============================  ==============================================  ========================================  ==================================================
+   ===========================  ===============================================  ==============  ======
+   Unit or kernel               Top and parameters                               Standard cells  Macros
+   ===========================  ===============================================  ==============  ======
+   Capture                      ``aq_capture_flat``, ``WIDEBAND=0``              13,518          40
+   Replica                      ``aq_replica_flat``, ``WIDEBAND=0``              38,489          0
+   Transform                    ``aq_transform_flat``, ``N1=8 R5_DIGITS=4``      122,955         40
+   Transform at 200 points      ``aq_transform_flat``, ``N1=8 R5_DIGITS=2``      154,368         0
+   Store                        ``aq_spectrum_store_flat``, ``WIDEBAND=0``       83,241          45
+   Store at 800 points          ``aq_spectrum_store_flat``,                      58,147          10
+                                ``WIDEBAND=1 R5_DIGITS=2``
+   Detect                       ``aq_detect_flat``, ``WIDEBAND=0``               104,975         280
+   Sequencer                    ``aq_sequencer_flat``, ``WIDEBAND=0``            11,533          0
+   Host                         ``aq_host_flat``, ``WIDEBAND=0``                 8,646           0
+   Sixteen-point kernel         ``aq_xf_p16``                                    66,283          0
+   Two-point kernel             ``aq_xf_p2``                                     23,859          0
+   ===========================  ===============================================  ==============  ======
 
-Some logic is in no partition, because it shares a module with a larger
-sub-module or its partition was not run. It comprises the transform's own
-sequencer, address generator, bank crossbar, banks and maximum tracker, the
-rounding and twiddle lookup of the kernels and the Winograd core, the
-replica's word fetch, code generators and beat control, the store's banks,
-settings table, narrowing and scan, and the merge, job state, exponent table
-and context registers of ``aq_detect``. The hierarchical layouts of
-section 4.7 would cover it, and have not been run.
-
-The whole replica (38,489 cells), the whole store (58,147 cells at 800
-points) and the wideband sixteen-point kernel have not been laid out. Of the
-partitions whose RTL changed when every multiplier became two-stage, the
-twiddle multiplier, Winograd core, detect lane, store product lane and
-carrier lane have been laid out again and pass (Table 11). The
-eight-point and two-point kernels and the detect result have not been laid
-out again. The host was laid out again on the present RTL (Table 9).
+Fewer points do not make a unit smaller where an array falls to 4,096 bits
+or less, because it is then built from flip-flops instead of a macro. The
+transform is therefore laid out at full size, where its 40 RAMs are small
+register files, and the store and detect at the sizes of Table 7, where every
+array that is a macro at full size is still one. At full size the store holds 45 RAMs of the
+size of the capture's 40, whose layout took 19.2 GB (section 4.6), and the
+detect holds 280.
 
 4.3 Port budgets of partitions
 ------------------------------
@@ -503,8 +449,7 @@ table. In ``aq_top`` this path is real, but it starts at the sequencer's
 read-field registers and ends at the transform's exponent register, after
 only the sequencer's source mux. The constraints therefore give the store's
 read fields 10 % and its read settings 25 % of the cycle, and with those
-budgets the full-size store meets the clock before placement (+251.6 ps in
-Table 7). The threshold ratio of ``aq_detect_result`` comes straight from a
+budgets the full-size store meets the clock before placement by +251.6 ps. The threshold ratio of ``aq_detect_result`` comes straight from a
 register of ``aq_detect`` and gets 10 % for the same reason, and so do the
 operands and shift amount of the store's product lane (``aq_store_cmul``),
 which come from the store's read registers. The data, twiddles and unit flag
@@ -540,387 +485,133 @@ estimates. Every output driven straight from a register needs hold buffers
 for that, which in a small partition is more than the repair's default cap of
 20 % of the instances, so the hook raises the cap to 60 %.
 
-An earlier form of the hook set a source latency on ``clk_io`` instead, the
-latest median arrival for setup and the earliest for hold. OpenSTA applies
-the late value to every late clock and the early one to every early clock,
-whatever the corner, so the difference between the WC and BC trees (303 ps in
-the capture) landed on every port path. That alone explains the port-to-port
-setup failure of the capture's third run (section 4.6), and it caused part of
-that run's hold failures on outputs. The first runs of the Winograd core and
-of the cell sum had that form as well.
+4.4 Hard blocks
+---------------
 
-The partitions laid out before either form (sequencer, host, detect result,
-top-K list, twiddle multiplier, eight-point kernel, carrier lane and store
-product lane) were timed from the ideal edge with no clock latency on the
-ports. Their figures are in section 4.5. Those laid out again with the
-present constraints are in Table 10, and the others have not been rerun.
+``PNR_BLOCKS`` names sub-modules of a partition that are laid out first, each
+once and alone, in the run ``<top>_<block>`` under the partition's run, and
+then placed in the partition as hard macros through the flow's hierarchical
+mode (``BLOCKS``). A block is built with its default parameters, those that
+``syn/config.mk`` gives it (``SYN_BLOCK_PARAMS``), or those of the partition
+in the Makefile (``PNR_BLOCK_PARAMS``), and with the port budgets of its own
+name (section 4.3). Each block run ends with an abstract, a LEF view and a
+Liberty timing model per corner. The top is then synthesized with every
+instance of a block left unelaborated, and ``syn/synth_blocks.tcl`` stops
+the synthesis unless each instance has exactly the parameters that the
+block was built with. The top sees a block only through its timing model, so
+the paths inside a block are checked in the block's own run alone.
+``syn/pnr_report.tcl`` checks every block run and then the top, where it
+also requires an instance of each block and a timing model at each corner.
 
-4.4 Results with the present constraints
-----------------------------------------
+A block keeps its wiring and power grid at M5 and below
+(``syn/pdn_block.tcl``), and its top straps M6 across it
+(``syn/pdn_parent.tcl``). The flow takes one level of blocks. The detect lane
+as a block is built at 25 % core utilization instead of 40 %, because its
+RAMs cover M1 to M4, so only M5 crosses them. At 40 % the global router's
+maze stage stopped with GRT-0183 on a net between the RAM columns of a full
+size lane.
 
-``make pnr`` prints the figures below for each partition whose run has
-finished. Slacks are the worst slack and the total negative slack with
-propagated clocks and extracted parasitics. Every run of this section is of
-the present constraints, whose port budgets count from the median register
-pin (section 4.3) and whose hold repair aims 60 ps past zero. Table 9 gives
-six partitions. The host column is of the present RTL, with the refusal of a
-START, from ``make pnr SYN_TOP=aq_host_flat SYN_FLIST=syn/aq_syn_units.f
-SYN_PARAMS="WIDEBAND=0" PNR_CORES=4``, and its report compared the clk period
-with the sign-off period. The other columns predate that check.
+4.5 Results
+-----------
 
-.. table:: Table 9. Layout with the present constraints
+Table 9 gives the last run of each partition of ``make pnr``. Slacks are the
+worst slack from ``syn/pnr_report.tcl`` on the routed layout, with propagated
+clocks and extracted parasitics, or the worst slack that the flow reported
+after global routing where a run ended before the report. Every partition
+that passes also meets the other conditions of Table 6, with every net
+routed, no router DRC violation, clk at 1,666 ps and every connected port
+timed from both its delays. All runs are of the present RTL and constraints.
+``store`` and ``detect`` were run by ``make pnr PNR_PARTS=store`` and
+``make pnr PNR_PARTS=detect``. The other partitions were run by
+``make pnr SYN_TOP=...`` with the top, parameters and blocks of Table 7,
+which is the recipe that each partition of ``make pnr`` runs. The runs shared
+one eight-core machine of 24 GB and were paused in turn when memory ran
+short, so their run times are not given, and the peak memory is the largest
+of any step of the run.
 
-   ==========================================  ========================  ========================  ========================  ========================  ========================  ========================
-   Figure                                      Host                      Detect cell sum           Detect merge              Wideband two-point        Radix-5 Winograd core     Detect lane
-                                                                                                                             kernel
-   ==========================================  ========================  ========================  ========================  ========================  ========================  ========================
-   Top and parameters                          ``aq_host_flat``,         ``aq_detect_cell_sum``    ``aq_detect_merge``       ``aq_xf_p2``              ``aq_xf_wino5``           ``aq_detect_lane``
-                                               ``WIDEBAND=0``
-   Result                                      Pass                      Pass                      Pass                      Pass                      Pass                      Pass
-   Clock periods, defaults of the command      clk 1,666 ps              clk 1,666 ps              clk 1,666 ps              clk 1,666 ps              clk 1,666 ps              clk 1,666 ps
-   Port reference pin, arrival late and early  192.8 ps, 110.7 ps        133.9 ps, 67.0 ps         244.0 ps, 147.1 ps        253.4 ps, 158.4 ps        229.8 ps, 136.3 ps        450.6 ps, 291.6 ps
-   Hold buffers after clock tree synthesis     1,949                     511                       2,960                     4,677                     3,306                     2,564
-   Standard cells                              10,777                    1,990                     24,097                    29,828                    21,684                    19,325
-   Macros                                      0                         0                         0                         0                         0                         56
-   Area, cells and macros                      1,391 um2                 298 um2                   3,292 um2                 4,151 um2                 3,120 um2                 17,589 um2
-   Die area                                    3,440 um2                 811 um2                   7,794 um2                 10,134 um2                7,671 um2                 44,045 um2
-   Setup at WC, worst and TNS                  +63.4 ps, 0.0 ps          +595.3 ps, 0.0 ps         +332.4 ps, 0.0 ps         +525.1 ps, 0.0 ps         +257.0 ps, 0.0 ps         +25.8 ps, 0.0 ps
-   Setup at BC, worst and TNS                  +212.5 ps, 0.0 ps         +816.5 ps, 0.0 ps         +627.3 ps, 0.0 ps         +804.5 ps, 0.0 ps         +655.8 ps, 0.0 ps         +530.1 ps, 0.0 ps
-   Hold at WC, worst and TNS                   +81.6 ps, 0.0 ps          +70.3 ps, 0.0 ps          +68.4 ps, 0.0 ps          +83.6 ps, 0.0 ps          +75.0 ps, 0.0 ps          +71.3 ps, 0.0 ps
-   Hold at BC, worst and TNS                   +54.5 ps, 0.0 ps          +57.2 ps, 0.0 ps          +56.7 ps, 0.0 ps          +53.8 ps, 0.0 ps          +52.5 ps, 0.0 ps          +37.8 ps, 0.0 ps
-   Routed nets                                 11,231 of 11,231          2,128 of 2,128            26,014 of 26,014          29,843 of 29,843          21,743 of 21,743          21,004 of 21,004
-   Router DRC violations                       0                         0                         0                         0                         0                         0
-   Ports with both delays                      951 (60 constant, 22      197 (0 constant, 0        2,282 (0 constant, 0      342 (0 constant, 0        470 (10 constant, 0       117 (0 constant, 0
-                                               unconnected, 0 untimed)   unconnected, 0 untimed)   unconnected, 0 untimed)   unconnected, 0 untimed)   unconnected, 0 untimed)   unconnected, 0 untimed)
-   Run time and peak memory                    19 min, 4.2 GB,           8 min, 2.2 GB,            82 min, 8.6 GB,           65 min, 9.9 GB,           50 min, 7.4 GB,           74 min, 12.9 GB,
-                                               ``PNR_CORES=4``           ``PNR_CORES=5``           ``PNR_CORES=6``           ``PNR_CORES=6``           ``PNR_CORES=4``           ``PNR_CORES=4``
-   ==========================================  ========================  ========================  ========================  ========================  ========================  ========================
+``make pnr`` therefore fails, with 5 of its 9 partitions passing. The host
+and capture runs predate the partition mode of ``make pnr``, and their RTL,
+constraints and flow settings are those of the present commit. The capture's
+macro placement with the present ``syn/macro_place.tcl`` was checked against
+that of its run, by taking the capture through floorplanning with both
+scripts, and every RAM lands on the same position. ``transform`` and ``p16``
+were not run to the end in the time given to the layouts, and the runs of
+``store`` and ``detect`` failed.
 
-Table 10 gives four partitions that had passed with earlier constraints and
-were laid out again with the present ones.
+The worst setup path of the ``store`` top after global routing runs from the
+input port ``wr_re[64]`` through the rounding carry and clip test of
+``aq_store_narrow`` and the OR of the ten clip flags to ``clip_sticky``, and
+five endpoints fail. The worst path of the ``detect`` top runs from an output
+of the lane block ``gen_lane[3].u_lane`` across the 552.5 um die to the
+output port ``ctl_ready``. Neither top has passed global routing on timing,
+and the detailed router of each grew past the memory left beside the other
+runs and was stopped by the system. Table 10 gives the hard blocks, each of
+which passes on its own.
 
-.. table:: Table 10. Partitions laid out again
+.. table:: Table 9. Partitions of make pnr
 
-   ==========================================  ========================  ========================  ============================  ========================
-   Figure                                      Replica carrier lane      Detect top-K list         Store product lane            Sequencer
-   ==========================================  ========================  ========================  ============================  ========================
-   Top and parameters                          ``aq_replica_carrier``    ``aq_detect_topk``        ``aq_store_cmul``,            ``aq_sequencer_flat``,
-                                                                                                   ``LEFT_MAX=16 AMOUNT_W=5``    ``WIDEBAND=0``
-   Result                                      Pass                      Pass                      Pass                          Pass
-   Clock periods, defaults of the command      clk 1,666 ps              clk 1,666 ps              clk 1,666 ps                  clk 1,666 ps
-   Port reference pin, arrival late and early  134.0 ps, 67.3 ps         151.9 ps, 85.3 ps         147.0 ps, 85.8 ps             201.9 ps, 118.9 ps
-   Hold buffers after clock tree synthesis     339                       1,505                     347                           2,902
-   Standard cells                              3,241                     7,589                     8,782                         14,706
-   Macros                                      0                         0                         0                             0
-   Area, cells and macros                      379 um2                   963 um2                   1,103 um2                     1,998 um2
-   Die area                                    1,136 um2                 2,450 um2                 3,114 um2                     4,809 um2
-   Setup at WC, worst and TNS                  +129.6 ps, 0.0 ps         +466.5 ps, 0.0 ps         +166.7 ps, 0.0 ps             +91.2 ps, 0.0 ps
-   Setup at BC, worst and TNS                  +592.8 ps, 0.0 ps         +752.5 ps, 0.0 ps         +870.9 ps, 0.0 ps             +220.1 ps, 0.0 ps
-   Hold at WC, worst and TNS                   +82.3 ps, 0.0 ps          +79.0 ps, 0.0 ps          +104.2 ps, 0.0 ps             +80.3 ps, 0.0 ps
-   Hold at BC, worst and TNS                   +58.3 ps, 0.0 ps          +55.0 ps, 0.0 ps          +58.3 ps, 0.0 ps              +54.6 ps, 0.0 ps
-   Routed nets                                 3,363 of 3,363            7,587 of 7,587            8,824 of 8,824                15,048 of 15,048
-   Router DRC violations                       0                         0                         0                             0
-   Ports with both delays                      177 (0 constant, 0        454 (0 constant, 0        110 (0 constant, 0            928 (7 constant, 0
-                                               unconnected, 0 untimed)   unconnected, 0 untimed)   unconnected, 0 untimed)       unconnected, 0 untimed)
-   Run time and peak memory                    23 min, 2.4 GB,           25 min, 3.3 GB,           20 min, 3.7 GB,               40 min, 5.4 GB,
-                                               ``PNR_CORES=4``           ``PNR_CORES=4``           ``PNR_CORES=4``               ``PNR_CORES=4``
-   ==========================================  ========================  ========================  ============================  ========================
+   =============  ============================================  ============  =============  ===========  ===========  ===========  ==============
+   Partition      Result                                        Standard      Setup at WC    Setup at BC  Hold at WC   Hold at BC   Peak memory
+                                                                cells
+   =============  ============================================  ============  =============  ===========  ===========  ===========  ==============
+   ``sequencer``  Pass, present RTL                             14,706        +91.2 ps       +220.1 ps    +80.3 ps     +54.6 ps     4.6 GB
+   ``host``       Pass, present RTL, run before the partition   10,777        +63.4 ps       +212.5 ps    +81.6 ps     +54.5 ps     4.2 GB
+                  mode of make pnr
+   ``capture``    Pass, present RTL, run before the partition   21,639 and    +22.8 ps       +160.0 ps    +100.0 ps    +45.4 ps     19.2 GB
+                  mode of make pnr (section 4.6)                40 RAMs
+   ``replica``    Pass, present RTL                             43,157        +125.5 ps      +238.9 ps    +90.6 ps     +55.8 ps     12.4 GB
+   ``transform``  Not run to the end. Its blocks aq_xf_cmul     None          None           None         None         None         8.9 GB
+                  and aq_xf_p8 pass (Table 10), and the run                                                                         (aq_xf_p8)
+                  was stopped in the clock tree step of the
+                  aq_xf_wino5 block
+   ``store``      Fail. After global routing setup at WC        Not routed    -19.4 ps       Not routed   Not routed   Not routed   13.3 GB
+                  misses by 19.4 ps, and the detailed router                  after global
+                  was stopped by the out-of-memory handler at                 routing
+                  20 % of its first iteration. Its block
+                  passes
+   ``detect``     Fail. After global routing setup at WC        Not routed    -313.6 ps      Not routed   Not routed   Not routed   17.4 GB
+                  misses by 313.6 ps, and the detailed router                 after global
+                  was stopped by the out-of-memory handler at                 routing
+                  60 % of its first iteration. Its blocks pass
+   ``p16``        Not run to the end. Its block passes, and     58,638        +248.2 ps      Not routed   Not routed   Not routed   16.4 GB, still
+                  the top was in detailed routing when the      placed        after global                                          routing
+                  runs were collected                                         routing
+   ``p2``         Pass, present RTL                             25,896        +285.9 ps      +786.6 ps    +76.0 ps     +55.5 ps     7.3 GB
+   =============  ============================================  ============  =============  ===========  ===========  ===========  ==============
 
-The hold buffers are most of the growth over the cell counts of synthesis.
-Every port is now held for 50 ps plus the 60 ps margin against a clock that
-arrives with the partition's own registers, so every register-driven output
-and every short input path gets a chain of buffers. The earlier runs of the
-cell sum gave +546.7 ps and +13.6 ps at BC hold with a ``clk_io`` source
-latency and a 30 ps margin, and +644.8 ps and +10.0 ps at WC with no port
-clock latency. The earlier host run is in Table 12.
+The sequencer gives the same figures as its run before the two-stage
+multipliers, and the detect result, laid out alone on the present RTL with
+``make pnr SYN_TOP=aq_detect_result SYN_FLIST=syn/aq_syn_units.f
+SYN_PARAMS=``, passes with +193.6 ps setup at WC and +56.8 ps hold at BC.
 
-Table 11 gives the partitions laid out again after every multiplier of the
-datapath became one two-stage ``aq_mul`` (Anticosti-ACQ design review,
-case 21). Their columns in Tables 9 and 10 are of the RTL before that
-change. The twiddle multiplier is laid out with ``TW_W=19``, the twiddle
-width of its four instances in the radix-5 kernel, and its operands, like
-those of the detect lane, have the input budget of register outputs
-(section 4.3).
+.. table:: Table 10. Hard blocks
 
-.. table:: Table 11. Partitions laid out on the two-stage multipliers
+   ==================  =============  ============  ===========  ===========  ===========  ===========  ===========
+   Block               Partition      Standard      Setup at WC  Setup at BC  Hold at WC   Hold at BC   Peak memory
+                                      cells
+   ==================  =============  ============  ===========  ===========  ===========  ===========  ===========
+   ``aq_xf_cmul``      ``transform``  12,529        +114.2 ps    +835.4 ps    +73.9 ps     +54.8 ps     4.0 GB
+   ``aq_xf_p8``        ``transform``  25,841        +409.4 ps    +815.5 ps    +71.5 ps     +53.2 ps     8.9 GB
+   ``aq_store_cmul``   ``store``      7,965         +447.2 ps    +877.6 ps    +120.0 ps    +58.0 ps     3.8 GB
+   ``aq_detect_lane``  ``detect``     10,911 and    +502.4 ps    +818.4 ps    +69.2 ps     +48.4 ps     8.1 GB
+                                      14 RAMs
+   ``aq_detect_topk``  ``detect``     7,481         +483.3 ps    +760.3 ps    +78.0 ps     +55.4 ps     2.8 GB
+   ``aq_xf_wino8``     ``p16``        17,587        +46.6 ps     +561.1 ps    +80.5 ps     +54.1 ps     5.2 GB
+   ==================  =============  ============  ===========  ===========  ===========  ===========  ===========
 
-   ==========================================  ==========================  ==========================  ==========================  ==========================  ==========================
-   Figure                                      Twiddle multiplier          Radix-5 Winograd core       Detect lane                 Store product lane          Replica carrier lane
-   ==========================================  ==========================  ==========================  ==========================  ==========================  ==========================
-   Top and parameters                          ``aq_xf_cmul``,             ``aq_xf_wino5``             ``aq_detect_lane``          ``aq_store_cmul``,          ``aq_replica_carrier``
-                                               ``TW_W=19``                                                                         ``LEFT_MAX=16 AMOUNT_W=5``
-   Result                                      Pass                        Pass                        Pass                        Pass                        Pass
-   Clock periods, defaults of the command      clk 1,666 ps                clk 1,666 ps                clk 1,666 ps                clk 1,666 ps                clk 1,666 ps
-   Port reference pin, arrival late and early  167.2 ps, 104.9 ps          212.0 ps, 125.3 ps          461.1 ps, 300.9 ps          136.2 ps, 79.9 ps           136.2 ps, 69.3 ps
-   Hold buffers after clock tree synthesis     141                         2,010                       2,245                       253                         281
-   Standard cells                              12,575                      18,596                      19,270                      7,960                       3,324
-   Macros                                      0                           0                           56                          0                           0
-   Area, cells and macros                      1,584 um2                   2,610 um2                   17,581 um2                  1,000 um2                   398 um2
-   Die area                                    4,416 um2                   6,657 um2                   44,098 um2                  2,891 um2                   1,212 um2
-   Setup at WC, worst and TNS                  +68.6 ps, 0.0 ps            +33.8 ps, 0.0 ps            +407.9 ps, 0.0 ps           +468.0 ps, 0.0 ps           +453.4 ps, 0.0 ps
-   Setup at BC, worst and TNS                  +819.5 ps, 0.0 ps           +545.8 ps, 0.0 ps           +772.2 ps, 0.0 ps           +879.9 ps, 0.0 ps           +740.9 ps, 0.0 ps
-   Hold at WC, worst and TNS                   +75.7 ps, 0.0 ps            +86.6 ps, 0.0 ps            +55.5 ps, 0.0 ps            +123.4 ps, 0.0 ps           +90.9 ps, 0.0 ps
-   Hold at BC, worst and TNS                   +56.9 ps, 0.0 ps            +53.9 ps, 0.0 ps            +43.7 ps, 0.0 ps            +54.9 ps, 0.0 ps            +58.0 ps, 0.0 ps
-   Routed nets                                 12,655 of 12,655            18,695 of 18,695            20,964 of 20,964            8,015 of 8,015              3,450 of 3,450
-   Router DRC violations                       0                           0                           0                           0                           0
-   Ports with both delays                      159 (0 constant, 0          470 (10 constant, 0         128 (0 constant, 0          110 (0 constant, 0          177 (0 constant, 0
-                                               unconnected, 0 untimed)     unconnected, 0 untimed)     unconnected, 0 untimed)     unconnected, 0 untimed)     unconnected, 0 untimed)
-   Run time and peak memory                    20 min, 5.5 GB,             27 min, 7.1 GB,             50 min, 13.5 GB,            14 min, 3.6 GB,             15 min, 3.2 GB,
-                                               ``PNR_CORES=6``             ``PNR_CORES=6``             ``PNR_CORES=6``             ``PNR_CORES=4``             ``PNR_CORES=4``
-   ==========================================  ==========================  ==========================  ==========================  ==========================  ==========================
+4.6 Capture
+-----------
 
-The eight-point and two-point kernels and the detect result, whose
-multipliers changed as well, have not been laid out again. Their synthesis
-on the present RTL meets the clock by +743.9 ps, +494.3 ps and +317.7 ps
-(Table 7). The host has not been laid out since the change to its ABORT
-write response, and its synthesis gives +132.5 ps.
+The capture is the partition with fe_clk and the clock crossings, and its 40
+snapshot RAMs span most of its die. The snapshot read data are registered
+twice after the RAMs, so no path runs from a RAM output to a port, and the
+clock tree clusters each pair of RAMs alone (``syn/config.mk``), so that the
+RAM clocks stay close to the write data registers that feed them. Table 11
+gives its layout from ``make pnr SYN_TOP=aq_capture_flat
+SYN_FLIST=syn/aq_syn_units.f SYN_PARAMS="WIDEBAND=0" PNR_CORES=5``, on the
+present RTL and constraints.
 
-4.5 Results with earlier constraints
-------------------------------------
-
-Tables 12 to 14 give the runs with earlier constraints. The sequencer, the
-host, the detect result and the top-K list were timed from the ideal edge
-with no clock latency on the ports, and the host run is of the RTL before
-CAP_BLOCKS was widened to eight bits, which adds one flip-flop and one
-register read bit to the host.
-
-.. table:: Table 12. Earlier constraints, sequencer, host and result
-
-   ==========================================  ========================  ========================  ========================
-   Figure                                      Sequencer                 Host, earlier run         Detect result
-   ==========================================  ========================  ========================  ========================
-   Result                                      Pass                      Pass                      Pass
-   Clock periods, defaults of the command      clk 1,666 ps              clk 1,666 ps              clk 1,666 ps
-   Standard cells                              12,352                    9,354                     9,825
-   Macros                                      0                         0                         0
-   Area, cells and macros                      1,826 um2                 1,286 um2                 1,376 um2
-   Die area                                    4,809 um2                 3,437 um2                 3,818 um2
-   Setup at WC, worst and TNS                  +98.5 ps, 0.0 ps          +91.8 ps, 0.0 ps          +202.6 ps, 0.0 ps
-   Setup at BC, worst and TNS                  +223.2 ps, 0.0 ps         +219.0 ps, 0.0 ps         +653.1 ps, 0.0 ps
-   Hold at WC, worst and TNS                   +27.8 ps, 0.0 ps          +24.7 ps, 0.0 ps          +27.8 ps, 0.0 ps
-   Hold at BC, worst and TNS                   +46.3 ps, 0.0 ps          +39.6 ps, 0.0 ps          +28.7 ps, 0.0 ps
-   Routed nets                                 12,694 of 12,694          9,811 of 9,811            9,921 of 9,921
-   Router DRC violations                       0                         0                         0
-   Ports with both delays                      928 (7 constant, 0        950 (60 constant, 22      262 (0 constant, 0
-                                               unconnected, 0 untimed)   unconnected, 0 untimed)   unconnected, 0 untimed)
-   ==========================================  ========================  ========================  ========================
-
-Table 13 gives the top-K list and the first run of the Winograd core, which
-was laid out with the ``clk_io`` source latency and a hold margin of 30 ps.
-
-.. table:: Table 13. Earlier constraints, top-K list and Winograd core
-
-   ==========================================  ========================  ========================
-   Figure                                      Detect top-K list         Transform Winograd core
-   ==========================================  ========================  ========================
-   Result                                      Pass                      Fail, hold at BC
-   Clock periods, defaults of the command      clk 1,666 ps              clk 1,666 ps
-   Port clock, late and early                  Ideal edge                ``clk_io`` latency,
-                                                                         229.8 ps, 137.4 ps
-   Standard cells                              6,163                     21,444
-   Macros                                      0                         0
-   Area, cells and macros                      859 um2                   3,102 um2
-   Die area                                    2,450 um2                 7,671 um2
-   Setup at WC, worst and TNS                  +533.9 ps, 0.0 ps         +205.9 ps, 0.0 ps
-   Setup at BC, worst and TNS                  +770.1 ps, 0.0 ps         +527.8 ps, 0.0 ps
-   Hold at WC, worst and TNS                   +21.7 ps, 0.0 ps          +60.0 ps, 0.0 ps
-   Hold at BC, worst and TNS                   +49.6 ps, 0.0 ps          -1.4 ps, -4.4 ps (5
-                                                                         endpoints)
-   Routed nets                                 6,161 of 6,161            21,503 of 21,503
-   Router DRC violations                       0                         0
-   Ports with both delays                      454 (0 constant, 0        470 (10 constant, 0
-                                               unconnected, 0 untimed)   unconnected, 0 untimed)
-   Run time and peak memory                    28 min, ``PNR_CORES=2``   92 min, 7.6 GB,
-                                                                         ``PNR_CORES=4``
-   ==========================================  ========================  ========================
-
-The Winograd core failed hold at BC by 1.4 ps on five outputs driven straight
-from registers (``out_re[19]`` the worst), which the repair had left at
-+30 ps on estimated parasitics. Its second run, with the present constraints
-and the 60 ps hold margin, passes (Table 9).
-
-Table 14 gives the transform, replica and store partitions.
-
-.. table:: Table 14. Earlier constraints, transform, replica and store
-
-   ==========================================  ========================  ========================  ========================  ========================
-   Figure                                      Transform twiddle         Transform eight-point     Replica carrier lane      Store product lane
-                                               multiplier                kernel
-   ==========================================  ========================  ========================  ========================  ========================
-   Result                                      Pass                      Pass                      Pass                      Pass
-   Clock periods, defaults of the command      clk 1,666 ps              clk 1,666 ps              clk 1,666 ps              clk 1,666 ps
-   Standard cells                              12,577                    23,845                    2,900                     8,435
-   Macros                                      0                         0                         0                         0
-   Area, cells and macros                      1,803 um2                 3,616 um2                 354 um2                   1,077 um2
-   Die area                                    4,950 um2                 9,103 um2                 1,136 um2                 3,114 um2
-   Setup at WC, worst and TNS                  +307.5 ps, 0.0 ps         +458.4 ps, 0.0 ps         +116.8 ps, 0.0 ps         +290.3 ps, 0.0 ps
-   Setup at BC, worst and TNS                  +681.0 ps, 0.0 ps         +732.4 ps, 0.0 ps         +582.7 ps, 0.0 ps         +869.8 ps, 0.0 ps
-   Hold at WC, worst and TNS                   +30.5 ps, 0.0 ps          +55.6 ps, 0.0 ps          +15.2 ps, 0.0 ps          +44.2 ps, 0.0 ps
-   Hold at BC, worst and TNS                   +30.8 ps, 0.0 ps          +23.6 ps, 0.0 ps          +30.1 ps, 0.0 ps          +33.1 ps, 0.0 ps
-   Routed nets                                 12,615 of 12,615          23,982 of 23,982          3,022 of 3,022            8,477 of 8,477
-   Router DRC violations                       0                         0                         0                         0
-   Ports with both delays                      158 (0 constant, 0        652 (0 constant, 0        177 (0 constant, 0        110 (0 constant, 0
-                                               unconnected, 0 untimed)   unconnected, 0 untimed)   unconnected, 0 untimed)   unconnected, 0 untimed)
-   ==========================================  ========================  ========================  ========================  ========================
-
-The sequencer and host figures of Table 12 come from ``make pnr-report`` on
-their finished ``make pnr`` runs, repeated after a fix to the port check of
-``syn/pnr_report.tcl``. The other figures of Tables 12 to 14 come from
-``make pnr`` itself, on two cores each (``PNR_CORES=2``) that other jobs
-shared, in 28 minutes (top-K list and carrier lane), 47 minutes (detect
-result), 54 minutes (twiddle multiplier), 61 minutes (store product lane) and
-2 hours 15 minutes (eight-point kernel, 7.9 GB at its peak in detailed
-routing). The eight-point kernel and the twiddle multiplier passed on their
-second runs. Their first runs were stopped in detailed routing, with 5,927
-and 1,171 violations after the first router iteration, to free cores for a CI
-measurement.
-
-4.6 Capture and detect lane
----------------------------
-
-The capture and the detect lane are the partitions with macros. None of the
-runs of Table 15 (two cores each, ``PNR_CORES=2``) reached the final check,
-so their figures come from the logs and from the flow's clock tree report
-``4_cts_final.rpt``, with estimated parasitics and propagated clocks. A first
-run of the capture, before ``syn/macro_place.tcl`` existed, was stopped after
-more than an hour in the flow's own macro placer.
-
-.. table:: Table 15. Capture and detect lane runs without a final check
-
-   =========================================================  ========================================  ========================================
-   Figure                                                     Capture                                   Detect lane
-   =========================================================  ========================================  ========================================
-   Macros, placement                                          40 in 7 pairs of 3 tiers, channels of     56 in 6 pairs of 5 tiers, channels of
-                                                              35.7 um                                   13.3 um
-   Clock periods, defaults of the command                     clk 1,666 ps, fe_clk 200,000 ps           clk 1,666 ps
-   Setup at WC, worst and TNS                                 -1,286.7 ps, -140,818 ps                  +46.7 ps, 0.0 ps
-   Hold, worst over WC and BC                                 +0.1 ps                                   +0.1 ps
-   Clock latency on the worst skew path, register and macro   513 ps and 881 ps                         530 ps and 358 ps
-   End of the run                                             Stopped in the timing repair after        Stopped in detailed routing at 20 % of
-                                                              global routing, at -964.5 ps with 504     the first iteration, with no violation
-                                                              failing endpoints                         and over 8 GB of memory
-   =========================================================  ========================================  ========================================
-
-The capture runs failed on paths from clk registers to output ports. Its 40
-macros span most of the 589 um die, so the clock reaches them late, and the
-tree adds six delay buffers ahead of the registers to match. An output port
-leaves about 1,000 ps of the cycle, and on the worst path the clock reaches
-the ``read_row`` register only after 1,032 ps. The snapshot read path to
-``snap_rdata`` then takes about 1,250 ps, through the multiplexer over the 20
-macro rows. Hold repair after clock tree synthesis found 1,035 failing
-endpoints and inserted 3,819 hold buffers. No other macro placement of the
-capture has been run to the end.
-
-Since those runs the snapshot read data are registered twice after the
-macros. The row multiplexer is split into groups of four rows ahead of the
-first register and the five groups ahead of the second, and each group has
-its own copy of the row select, so ``snap_rdata`` leaves from a register and
-no path runs from a macro output to a port of the capture. In ``aq_top`` the
-replica's fetch takes the read data from that register. A snapshot read now
-returns four clocks after its grant instead of two, and the fetch takes that
-latency from its parameter ``SNAP_LATENCY`` (Capture and replica units,
-sections 2.5 and 3.1). The first beat of a data transform leaves two clocks
-later, which adds four or five cycles per code per block to the narrowband
-search in ``top_speed``, and the records that test writes are the same, word
-for word, as before the change.
-
-The read paths of the other macro wrappers were timed at synthesis in the
-same way (``make synth`` on ``aq_detect_lane`` and on
-``aq_spectrum_store_flat`` with ``WIDEBAND=0``). There the row multiplexer of
-``aq_ram_1r1w_asap7`` (detect accumulators) and of ``aq_ram_sp_asap7`` (store
-banks) ends at a register inside the partition, and no macro output reaches a
-port. The worst macro read path is the row select of the store's slot banks,
-at +989.7 ps before placement, and the detect accumulators' read path has
-+1,201.9 ps. The transform banks, whose read data ``aq_xf_bank_xbar``
-registers, and the wideband replica's chip buffer were read in the RTL only,
-not timed. No read register was added to these wrappers. The worst paths of
-the detect lane run from its input ports to its first multiplier stage
-(+125.8 ps), with no macro on them.
-
-A third run of the capture (``make pnr``, ``PNR_CORES=4``) took the
-registered read path and the ``clk_io`` source latency of the constraints of
-that time. Its clock tree put the median register at 969.0 ps (late) and
-666.6 ps (early), and those became the latency of the port clock. After the
-repair that follows global routing, with estimated parasitics, one setup path
-was left failing, by 41.6 ps at WC. It runs from ``snap_req`` to
-``snap_gnt``, a gate across the die between an input and an output port,
-which the default budgets of 40 % on each side leave 333 ps. In ``aq_top``
-the request comes straight from a register of the replica's fetch, so that
-budget is smaller than the design's. No override had been given for it at
-the time, and ``snap_req`` now has the budget of a register output.
-
-Hold on outputs was left failing by up to 293.2 ps (``ctl_oldest_epoch[18]``
-the worst) after 731 hold buffers. The hold check of those outputs took the
-port clock at its late latency of 969.0 ps, from placement and WC, against a
-launch at BC with the parasitics of global routing. Those parasitics make the
-whole tree about 200 ps faster at BC than the estimate from placement, and
-the register of ``ctl_oldest_epoch[18]`` is then clocked at 461.4 ps against
-468.8 ps at the median register pin, so it is not early against the median.
-At that stage no path from the macros to ``snap_rdata`` failed, where the
-earlier runs failed by up to 964.5 ps. The run was still in detailed routing
-when these figures were taken, so it has no routed result.
-
-Clock tree synthesis was run again on the placement of the third run with the
-present constraints (the flow's ``cts`` target on its ``3_place.odb``, with
-the SDC written by the flow's ``synth`` target from the same netlist).
-Table 16 gives the figures after the repair of ``syn/cts_io_latency.tcl``,
-with estimated parasitics, for the flow's default clustering and for the
-clustering of each macro pair alone, which ``syn/config.mk`` now selects for
-the capture. Arrivals are those of the rising edge of clk at the clock pins.
-
-.. table:: Table 16. Capture clock tree with the present constraints
-
-   ==========================================  ========================  ==========================
-   Figure                                      Default clustering        Macros clustered in pairs
-   ==========================================  ========================  ==========================
-   Port reference pin, arrival late and early  969.0 ps, 666.6 ps        954.6 ps, 662.2 ps
-   Register clock pins, WC late                890.2 ps to 1,269.6 ps    875.8 ps to 1,255.2 ps
-   Register clock pins, BC early               604.5 ps to 889.9 ps      600.1 ps to 885.5 ps
-   Macro clock pins, WC late                   775.8 ps to 1,280.3 ps    780.8 ps to 1,157.7 ps
-   Macro clock pins, BC early                  557.1 ps to 934.1 ps      547.0 ps to 815.0 ps
-   Hold buffers                                3,812                     3,240
-   Setup at WC, worst and TNS                  +113.5 ps, 0.0 ps         +121.9 ps, 0.0 ps
-   Setup at BC, worst and TNS                  +549.9 ps, 0.0 ps         +549.1 ps, 0.0 ps
-   Hold at WC, worst and TNS                   +60.4 ps, 0.0 ps          +61.1 ps, 0.0 ps
-   Hold at BC, worst and TNS                   +56.1 ps, 0.0 ps          +59.7 ps, 0.0 ps
-   Clock periods, defaults of the command      clk 1,666 ps, fe_clk      clk 1,666 ps, fe_clk
-                                               200,000 ps                200,000 ps
-   ==========================================  ========================  ==========================
-
-With the default clustering and before the repair, the 169 registers that
-drive output ports were clocked at BC between 34.5 ps ahead of the reference
-pin and 37.0 ps behind it, and the worst output hold slack was +5.9 ps. Most
-hold buffers go elsewhere. In both trees 1,084 follow the outputs of the
-sample FIFO's 1,088 slot registers, whose loops back through their own enable
-multiplexers have 52.1 ps to 60.8 ps of hold slack at BC, below the 60 ps
-margin although both ends share the clock. The write data registers get 856
-with the default clustering and 294 with the pairs, for the macros' late
-clock and their hold time of 50 ps. The fe_clk inputs count from the ideal
-edge of fe_clk, whose tree adds at least 458 ps at BC, so they need hold
-buffers as well. With the pairs, two buffers of the macro tree exceed the
-slew limit of 320 ps with estimated parasitics, by up to 19.6 ps, where the
-default tree has one, by 4.4 ps, and one register leaf exceeds it by 0.6 ps
-in both. Global routing was not run on either tree. On the global routing of
-the third run, whose tree is the default one, every register pin arrives
-169 ps to 291 ps earlier at BC than on the estimate from placement, and the
-reference pin 201 ps earlier, so the port budgets move with the registers
-that face the ports.
-
-Setup and hold are therefore met at both corners after clock tree synthesis
-with the present constraints, with estimated parasitics and 3,240 hold
-buffers.
-
-A fourth run of the capture, on the RTL with the cut words of a narrowband
-block end and the present constraints, met setup (+0.75 ps at WC) and hold
-after global routing, and its detailed router was stopped by the system's
-out-of-memory handler at 19.0 GB when other jobs started beside it. The fifth
-run, of the same RTL, constraints and flow, passes, with syntheses and test
-runs of at most about 3 GB beside it. Table 17 gives its figures from
-``make pnr SYN_TOP=aq_capture_flat SYN_FLIST=syn/aq_syn_units.f
-SYN_PARAMS="WIDEBAND=0" PNR_CORES=5`` on commit ``844a1bf``. The capture's
-RTL and the flow have not changed since that commit.
-
-.. table:: Table 17. Capture layout with the present constraints
+.. table:: Table 11. Capture layout
 
    ==========================================  ============================================
    Figure                                      Capture
@@ -955,110 +646,6 @@ is 50 ps. The six unconnected ports are the wideband bits of ``fe_data``,
 which the narrowband build ignores. These paths were listed by a timing
 script run on the routed layout, outside the make targets.
 
-The first detect lane run of Table 15 met setup and hold after clock tree
-synthesis, with no global routing overflow, but its router grew past the
-memory allowed for the run and was stopped. Its second run, with the present
-constraints and alone on the machine, passes (Table 9). Its router reached
-12.9 GB, and its worst setup path at WC has +25.8 ps.
-
-4.7 Hard blocks
----------------
-
-``PNR_BLOCKS`` lays out a unit whole, with some of its sub-modules as hard
-macros, through the flow's hierarchical mode (``BLOCKS``). ``make pnr`` first
-lays out each named sub-module once, alone and flat, in the run
-``<top>_<block>`` under ``build/pnr/<top>``, with the port budgets of its own
-partition and with its default parameters or those that ``syn/config.mk``
-gives it (``SYN_BLOCK_PARAMS``). Each block run ends with an abstract, a LEF
-view and a Liberty timing model per corner. The top is then synthesized with
-every instance of a block left unelaborated, and ``syn/synth_blocks.tcl``
-stops the synthesis unless each instance has exactly the parameters that the
-block was built with. The top sees a block only through its timing model, so
-the paths inside a block are checked in the block's own run alone.
-``syn/pnr_report.tcl`` therefore checks every block run and then the top,
-where it also requires an instance of each block and a timing model at each
-corner, and ``make pnr`` passes only if all of them pass.
-
-A block keeps its wiring and power grid at M5 and below
-(``syn/pdn_block.tcl``), and its top straps M6 across it
-(``syn/pdn_parent.tcl``). In a top with blocks the flow's own macro placer
-places the blocks and the RAM macros, because ``syn/macro_place.tcl`` needs
-the pins of every macro on one vertical edge and the pin placer puts a
-block's pins on all four sides. The flow takes one level of blocks. A block
-is laid out flat, and the platform's power grids have one level for a block
-and one for its parent. The transform therefore has the four twiddle
-multipliers of the radix-5 kernel and the eight-point kernel as blocks, with
-the rest of the radix-5 kernel in the top, and the radix-5 kernel with its
-multipliers as blocks is a partition of its own.
-
-The commands for the three units and the radix-5 kernel are given below.
-Each builds its own blocks before its top, and they can run in any order::
-
-   make pnr SYN_TOP=aq_spectrum_store_flat SYN_FLIST=syn/aq_syn_units.f SYN_PARAMS="WIDEBAND=0" \
-            PNR_BLOCKS=aq_store_cmul
-   make pnr SYN_TOP=aq_detect_flat SYN_FLIST=syn/aq_syn_units.f SYN_PARAMS="WIDEBAND=0" \
-            PNR_BLOCKS="aq_detect_lane aq_detect_topk"
-   make pnr SYN_TOP=aq_transform_flat SYN_FLIST=syn/aq_syn_units.f SYN_PARAMS="N1=8 R5_DIGITS=4" \
-            PNR_BLOCKS="aq_xf_cmul aq_xf_p8"
-   make pnr SYN_TOP=aq_xf_r5 SYN_FLIST=syn/aq_syn_units.f SYN_PARAMS= PNR_BLOCKS=aq_xf_cmul
-
-No hierarchical layout has been run. The synthesis of each unit's top with
-its blocks has been run (the flow's ``synth`` target with the variables of
-``make pnr``), on abstracts taken from the blocks' pin placement instead of a
-routed layout, and gave the figures below before placement, with ideal
-clocks. Every instance of a block was found and kept, and the setup slack
-includes the paths into and out of the blocks through their models. These
-runs are of the RTL before every multiplier became two-stage. Since then the
-detect lane has two more ports (the beat a clock ahead, for the bank read),
-and the twiddle multiplier block is built with ``TW_W=19``
-(``syn/config.mk``), and neither has been through this synthesis.
-
-Table 18 gives the top of each unit, with the blocks left out. The flat
-counts are those of Table 7, on the same RTL.
-
-.. table:: Table 18. Tops with hard blocks
-
-   ================================================  ==============  ============================  =================  ======================  ==============
-   Top                                               Standard cells  Macros                        Worst setup slack  Flat standard cells     Clock periods
-   ================================================  ==============  ============================  =================  ======================  ==============
-   ``aq_spectrum_store_flat``, ``WIDEBAND=0``        42,321          45 RAM macros and 5 blocks    +197.5 ps          83,241                  clk 1,666 ps
-   ``aq_detect_flat``, ``WIDEBAND=0``                29,752          10 blocks                     +441.9 ps          104,975                 clk 1,666 ps
-   ``aq_transform_flat``, ``N1=8 R5_DIGITS=4``       53,307          40 RAM macros and 5 blocks    +594.7 ps          122,955                 clk 1,666 ps
-   ``aq_xf_r5`` (625 points)                         33,257          4 blocks                      +594.7 ps          Not run at this length  clk 1,666 ps
-   ================================================  ==============  ============================  =================  ======================  ==============
-
-Table 19 gives the blocks, each laid out once for all its instances.
-
-.. table:: Table 19. Hard blocks
-
-   ================================================  ==========================================  ==============  ======  ==============
-   Block                                             Instances                                   Standard cells  Macros  Clock periods
-   ================================================  ==========================================  ==============  ======  ==============
-   ``aq_store_cmul``, ``LEFT_MAX=16 AMOUNT_W=5``     5 in the store                              8,613           0       clk 1,666 ps
-   ``aq_detect_lane``                                5 in the detect                             9,702           56      clk 1,666 ps
-   ``aq_detect_topk``                                5 in the detect                             6,041           0       clk 1,666 ps
-   ``aq_xf_cmul``                                    4 in the transform or the radix-5 kernel    12,537          0       clk 1,666 ps
-   ``aq_xf_p8``                                      1 in the transform                          21,627          0       clk 1,666 ps
-   ================================================  ==========================================  ==============  ======  ==============
-
-With their blocks the store comes to 85,386 standard cells against 83,241
-flat, the detect to 108,467 against 104,975 and the transform to 125,082
-against 122,955, so each unit is within 4 % of its flat count.
-
-The floorplan of the detect top was started on the same abstracts, on one
-core (``NUM_CORES=1``). Its die came to 773.7 um square, and the flow's macro
-placer was stopped after 3.5 minutes on the 10 blocks, because it was using
-more than the one core it was given.
-
-Several limits stand in the way of these runs. Blocks cannot contain blocks,
-so the radix-5 kernel is not a block of the transform. In a top with blocks
-the flow's own macro placer places the 45 macros of the store or the
-transform, and that placer was stopped after more than an hour on the
-capture's 40 macros. The transform top has 53,307 cells, more than the 50,000
-that other partitions were kept to. The detect lane as a block routes on M2
-to M5 only, while its flat layout on M2 to M7 took 12.9 GB and 74 minutes,
-most of it in detailed routing. A store product lane as a block has about
-3,600 cells more than in the flat store.
 
 5. CI run time
 ==============
@@ -1066,10 +653,10 @@ most of it in detailed routing. A store product lane as a block has about
 ``.ci/run`` checks and installs the tools and then calls ``make ci``.
 ``dv/run_tests.py`` prints the wall time and processor time of each entry and
 of the whole run. The order in which it starts the entries is given in
-Anticosti-ACQ top-level verification, section 10. Table 20 gives the last two
+Anticosti-ACQ top-level verification, section 10. Table 12 gives the last two
 measured runs, each in a clean clone with ``CI=true`` and an empty ``HOME``.
 
-.. table:: Table 20. make ci run times
+.. table:: Table 12. make ci run times
 
    ========================================  ========================================  ============================================
    Figure                                    Eight cores                               Two cores
@@ -1092,7 +679,7 @@ on a commit that did not yet have ``transform_p8_shift`` (2 s) or the count
 of the transform testbench in ``cover_points``. Its 92 minutes 54 seconds
 leave 27 minutes of the 120-minute limit.
 
-The runs of Table 20 predate the two-stage multipliers. The next
+The runs of Table 12 predate the two-stage multipliers. The next
 ``.ci/run``, in a clean clone on eight cores with a three-thread layout
 beside it, took 38 minutes 51 seconds, with 2,325 s of wall time and 16,045 s
 of processor time in the runner's tests. It gave 92 passed, none failed, the
@@ -1127,11 +714,11 @@ with no unproven cell. The five shapes of the ``mul`` testbench that no
 instance has were proven in the same way from a sets file, and a copy of the
 new form with one carry term changed failed with 36 of 133 cells unproven.
 
-Table 21 gives the synthesis of the two partitions that hold only
+Table 13 gives the synthesis of the two partitions that hold only
 multipliers, before and after the change, from ``make synth`` with
 ``SYN_FLIST=syn/aq_syn_units.f``.
 
-.. table:: Table 21. Synthesis of the multiplier partitions before and after the generate-loop tree
+.. table:: Table 13. Synthesis of the multiplier partitions before and after the generate-loop tree
 
    ================================================  ================  ================  ==================  ==================
    Top and parameters                                Standard cells    Standard cells    Worst setup slack   Worst setup slack
@@ -1149,10 +736,8 @@ for line apart from its source attributes. The generate-loop form with
 conditionals in its rows gave 12,487 cells and +206.7 ps for the twiddle
 multiplier and 7,841 cells and +676.8 ps for the store product lane, so no
 form tried here reproduces the earlier netlists.
-The layouts of section 4 that hold ``aq_mul`` (the twiddle multiplier,
-Winograd core, detect lane, store product lane and carrier lane of Table 11)
-and the rows of Table 7 with multipliers are of the earlier form of the tree.
-None has been laid out or synthesized again apart from Table 21.
+The layouts of section 4 are of the present form. The flat sizes of
+Table 8 are of the earlier form or older RTL.
 
 In the coverage data of ``make ci``, ``aq_mul`` now has 3 line points and 2
 branch points instead of 11 and 12, all hit before and after. The four
@@ -1162,13 +747,13 @@ functions now only set localparams and sizes.
 5.2 Run time on the present RTL
 -------------------------------
 
-Table 22 gives the processor time of a set of entries, run with
+Table 14 gives the processor time of a set of entries, run with
 ``dv/run_tests.py -j 3 --only ...`` in fresh build folders. The first run of
 the earlier form started on a quiet machine. Its second run and the run of
 the present form followed each other with a layout and other simulations on
 the machine.
 
-.. table:: Table 22. Processor time of single entries
+.. table:: Table 14. Processor time of single entries
 
    ==========================  ==================  ==================  ==================
    Entry                       Earlier form,       Earlier form,       Present form
@@ -1214,7 +799,7 @@ run, the two-core time had been estimated as follows. Started in list order on t
 the processor times of that run, the entries end after 5,340 s, against
 5,328 s for the processor time split evenly, so the order keeps both cores
 busy. With the ratio of wall time to processor time of the two-core run of
-Table 20, this estimates the tests of ``.ci/run`` on two cores at about 90
+Table 12, this estimates the tests of ``.ci/run`` on two cores at about 90
 minutes. This is an estimate, not a measurement.
 
 The last ``.ci/run``, in a clean clone with ``CI=true`` and an empty
@@ -1224,8 +809,17 @@ it. It took 58 minutes 49 seconds, with 3,528 s of wall time and 10,545 s of
 processor time in the runner's tests. It gave 99 passed, none failed, the
 known failure ``top_clip_reuse`` as listed, 30 of 30 mutants killed, and
 99.0 % of lines and 98.8 % of branches. Its processor time, split evenly over
-two cores, gives 88 minutes for the tests alone. The two-core time has not
-been measured on this suite.
+two cores, gives 88 minutes for the tests alone.
+
+The suite was then run on two cores. The last ``.ci/run``, in a clean clone
+with ``CI=true`` and an empty ``HOME`` and ccache folder, held to two cores
+by ``taskset -c 6,7`` while layouts ran on the other six, took 68 minutes
+36 seconds, with 4,116 s of wall time and 8,207 s of processor time in the
+runner's tests. It gave 99 passed, none failed, the known failure
+``top_clip_reuse`` as listed, 30 of 30 mutants killed, and 99.0 % of lines
+and 98.8 % of branches. That leaves 51 minutes of the 120-minute limit. A
+run of the commit before, with the layouts on every core for its first 28
+minutes, took 68 minutes 52 seconds with the same results.
 
 The long runs and the sweeps stay out of ``make ci``, which would otherwise
 take far longer than its time on two cores. They are ``make long``

@@ -31,11 +31,10 @@ namespace eval macro_columns {
     # ---------------------------------------------------------------------------
     # Macros and their pin edge
     # ---------------------------------------------------------------------------
-    # Every master must have all signal pins on its left or its right edge. The
-    # pin side decides which of R0 and MY faces outwards in a pair.
+    # Every RAM master must have all signal pins on its left or its right
+    # edge. The pin side decides which of R0 and MY faces outwards in a pair.
     # Hard blocks of the partition (the flow's BLOCKS) have pins on every edge
-    # and are placed apart from the RAM macros, in a strip at the right edge
-    # of the core (place_blocks below).
+    # and stand apart from the RAMs, at the right edge of the core.
     set block_masters [expr {[info exists ::env(BLOCKS)] ? $::env(BLOCKS) : ""}]
     set macros {}
     set hard_blocks {}

@@ -12,10 +12,14 @@ power-of-two Winograd passes in block floating point.
 
 This revision has every feature listed under Features and specified in the
 interface specification, in both builds, and no known data corruption. It is
-not a release. A release also needs a passing `make pnr` on every unit, whole
-or through partitions that together hold all of its logic. One partition has
-not been laid out, three passed on earlier RTL or constraints, and some logic
-is in no partition (Anticosti-ACQ implementation and sign-off, section 4).
+not a release. A release also needs a passing `make pnr`, which lays out the
+nine partitions that together hold the logic of every unit: the sequencer,
+host, capture and replica whole, the transform with its kernels as hard
+blocks, the store (at 800 points) and the detect (at 1,000 points) at
+reduced sizes with their lanes as hard blocks, and the wideband sixteen-point
+and two-point kernels. Five partitions pass, the store and detect tops fail,
+and the transform and sixteen-point kernel tops have not been run to the end
+(Anticosti-ACQ implementation and sign-off, section 4).
 
 ## Block diagram
 
@@ -105,8 +109,8 @@ measured it.
 
 | Figure | Measured | Target | Measured by |
 | --- | --- | --- | --- |
-| Entries of `make ci` | every entry passes but the known failure `top_clip_reuse`. The last `.ci/run` (58 min 49 s on three cores beside a layout, 10,545 s of processor time in the tests) gave 99 passed | every entry | `make ci` |
-| `.ci/run` on two cores | 82 min 36 s (9,890 s of processor time) on the generate-loop `aq_mul`, before the capture tests of the block end and the START were added. Not measured since. The present suite takes 10,545 s of processor time, 88 min split evenly over two cores | 120 min | `.ci/run` |
+| Entries of `make ci` | every entry passes but the known failure `top_clip_reuse`. The last `.ci/run` gave 99 passed | every entry | `make ci` |
+| `.ci/run` on two cores | 68 min 36 s (8,207 s of processor time in the tests), held to two cores beside layouts | 120 min | `.ci/run` |
 | Transform SQNR, worst of 200 vectors, 5,000 and 20,000 points | 88.74 dB and 86.72 dB | at least 70 dB | `transform_sqnr_5000`, `transform_sqnr_20000` |
 | Cycles per transform, 5,000 and 20,000 points | 5,357 and 26,130 | at most 6,000 and 27,500 | `transform_sqnr_5000`, `transform_sqnr_20000` |
 | Worst transform span in the engine, narrowband and wideband | 5,357 and 26,130 | at most 6,000 and 27,500 | `top_` entries of both builds |
@@ -126,7 +130,7 @@ measured it.
 | Cover points of the test plan hit in every build where they apply | 90 of 97, 7 excluded as unreachable | every point | `cover_points` |
 | Mutants killed, 30 rows over every unit, half in control logic | 30 of 30, none waived | every row killed or waived, at most two waived | `mutants` of `make ci`, `make mutants` |
 | Worst setup slack at 600 MHz before placement, narrowband and wideband | +130.6 ps and +117.5 ps (a port-to-port path of the register port) | 0 ps or better | `make synth`, `make synth SYN_BUILD=wb` |
-| Layout at 600 MHz, 15 partitions | 14 of 15 pass: 11 on the present constraints, 6 of them on the present RTL (the capture among them, +22.8 ps setup at WC, +45.4 ps hold at BC, and the host) and 5 on the two-stage multipliers in the earlier, formally equivalent form of `aq_mul`, and the two-point and eight-point kernels and the detect result on earlier RTL or constraints. The sixteen-point kernel has not been run | every unit, whole or in partitions | `make pnr` |
+| Layout at 600 MHz, 9 partitions of `make pnr` | 5 of 9 pass (sequencer, host, capture, replica, two-point kernel), the worst at +22.8 ps setup at WC and +45.4 ps hold at BC (capture). The store and detect tops miss setup at WC after global routing by 19.4 ps and 313.6 ps, and the transform and sixteen-point kernel tops were not run to the end. All 6 hard blocks run pass | every partition | `make pnr` |
 | Block completion, worst delay from the `fe_clk` edge of a block's last sample to the window registers, at 4.5 clk periods per `fe_clk` | 11 clk narrowband, 9 clk wideband | at most 1 `fe_clk` period and 8 clk (12.5 clk) | `top_capture_end_one_shot`, `top_capture_end_continuous`, `top_wb_capture_end` |
 | Refusal of a START written about 8 clk after `rst_n`, to the attempt taken with OKAY | 7.0 `fe_clk` periods at 5 MHz, 6.4 at 8 clk periods, each refusal answered in at most 7 clk | at most 8 `fe_clk` periods | `top_capture_start_reset`, `top_capture_start_reset_fast`, `top_wb_capture_start_reset` |
 | Gate level, reset from X | pass on both netlists | every output and control register known | `make gate-reset`, with `GATE_BUILD=wb` |
@@ -173,20 +177,22 @@ the document section that gives more.
 - A code or data transform more than about 27 dB from the model is counted
   as a correlation, because the checker names a transform by its input
   (Anticosti-ACQ top-level verification, section 3).
-- `aq_top` has not been laid out, so a path between units is timed only
-  before placement (Anticosti-ACQ implementation and sign-off, section 2).
+- `make pnr` fails. The `store` top (wideband store at 800 points) misses
+  setup at WC by 19.4 ps after global routing, from `wr_re` through the
+  write rounding's clip test to `clip_sticky`, and the `detect` top (1,000
+  points) by 313.6 ps, from a lane block's output to `ctl_ready`. The
+  detailed router of each was stopped by the out-of-memory handler at 13.3 GB
+  and 17.4 GB with other layouts beside it. The `transform` and `p16` tops
+  were not run to the end, and the transform's Winograd core block was not
+  run. Their blocks that ran pass (Anticosti-ACQ implementation and sign-off,
+  section 4.5).
+- The wideband units are laid out only through the wideband store at 800
+  points and the sixteen-point and two-point kernels, and `aq_top` only in
+  partitions, so a path between units is timed only before placement
+  (Anticosti-ACQ implementation and sign-off, sections 2 and 4.2).
 - A front-end reset sampled at the edge right after a block's last sample
   drops that block, and the restart keeps its epoch (interface specification,
   section 10, and Anticosti-ACQ design review, case 33).
-- The layouts of the partitions with multipliers are of the earlier form of
-  `aq_mul`, which is proved equivalent to the generate-loop form for every
-  parameter set of both builds but gives netlists of other cell counts
-  (Anticosti-ACQ implementation and sign-off, section 4.2).
-- No committed record shows the clock periods of the synthesis and layout
-  runs made before the reports compared them, that is every run of
-  Anticosti-ACQ implementation and sign-off but the rerun of the cell sum and
-  the synthesis of `aq_top`. The repository shows that they used the defaults
-  of `syn/config.mk` (section 4.1 of that document).
 - `make long`, `make wb-sweep-200` and the gate-level runs have not been
   run since every multiplier became two-stage, because each takes hours, so
   their figures are of the earlier RTL (Anticosti-ACQ implementation and
@@ -194,22 +200,9 @@ the document section that gives more.
 - The first tests of five mutant survivors appear in no commit, because rows
   9 to 23 were committed with their first results, and rows 1 to 8 cannot be
   redrawn from the committed RTL (Mutation tests, section 3.3).
-- The whole replica and the whole store have not been laid out, because each
-  would take longer than all other partitions together. Neither has the
-  sixteen-point kernel, and the two-point and eight-point kernels and the
-  detect result have not been laid out again
-  since their RTL changed, for want of layout time (Anticosti-ACQ
-  implementation and sign-off, section 4.2).
 - A held exponent sum on a first pass that writes only -1 would not set the
   saturation flag, because that pass has the bit count of zeros. The ports
   cannot reach it (Anticosti-ACQ design review, case 20).
-- Some logic is in no layout partition, because it shares a module with a
-  larger sub-module or its partition was not run (Anticosti-ACQ
-  implementation and sign-off, section 4.2).
-- No hierarchical layout (`PNR_BLOCKS`) has been run, only the synthesis of
-  the tops with their blocks, because such a top needs the flow's own macro
-  placer, which did not finish on 40 macros in an hour (Anticosti-ACQ
-  implementation and sign-off, section 4.7).
 - Only `registers`, `basic`, `wb_registers` and `wb_basic` have run at gate
   level, because a netlist model takes about half an hour to build and runs
   at most about 1,000 cycles per second (Anticosti-ACQ implementation and
@@ -226,9 +219,6 @@ the document section that gives more.
 - The detection sweeps are not in `make ci`, because they would take it past
   its time on two cores, so CI does not check the detection rate on each
   landing (Anticosti-ACQ implementation and sign-off, section 5).
-- `.ci/run` took 82 min 36 s on two cores with the generate-loop form of
-  `aq_mul`, before the capture tests of the block end and the START were
-  added, and has not been timed on two cores since. The present suite takes
-  10,545 s of processor time, 88 min split evenly over two cores, which is
-  inside the 120-minute limit by estimate, but not far inside it
-  (Anticosti-ACQ implementation and sign-off, section 5).
+- The flat sizes that decide how each unit is laid out are from syntheses of
+  earlier RTL, most of them before the two-stage multipliers (Anticosti-ACQ
+  implementation and sign-off, section 4.2).
