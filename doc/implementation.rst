@@ -363,11 +363,10 @@ capture with both forms of the script showed macro by macro.
 --------------
 
 A unit is laid out whole where its synthesis (Table 8) has fewer than 40,000
-cells. A larger unit
-is laid out at a reduced size where that size holds all of its logic, and
-with its larger sub-modules laid out first as hard blocks (section 4.4), so
-that the partitions of Table 7 together hold all the logic of every unit of
-the narrowband build. The lane multiplexer of ``aq_top``, its only logic
+cells. A larger unit is laid out at a reduced size where that size holds all
+of its logic, and with its larger sub-modules laid out first as hard blocks
+(section 4.4), so that the partitions of Table 7 together hold all the logic
+of every unit of the narrowband build. The lane multiplexer of ``aq_top``, its only logic
 outside the units, is placed in front of the transform in the transform's
 shell (``rtl/lint/aq_transform_flat.sv``). The wideband build differs from
 the narrowband one in its parameters, except for the sixteen-point and
