@@ -248,7 +248,8 @@ gate-top: gate-build-check
 # section 4.2), one after another, each in build/pnr/<partition> with its log
 # in build/pnr/<partition>.log. A failing partition does not stop the others,
 # and make pnr fails unless every partition passes. PNR_PARTS runs some of
-# them, and make -j runs several at once (memory allows about two).
+# them, and make -j runs several at once, where memory allows. The store and
+# detect tops each took 13 GB to 17 GB before their routing was stopped.
 #   make pnr
 #   make pnr PNR_PARTS="sequencer host"
 # A partition is a unit shell, possibly with some of its sub-modules laid out

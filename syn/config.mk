@@ -108,10 +108,11 @@ export CORE_MARGIN       = 2
 export PLACE_DENSITY     = 0.55
 export MACRO_PLACE_HALO  = 2 2
 
-# The detect lane as a hard block routes on M2 to M5 only, and its 56 RAMs
+# The detect lane as a hard block routes on M2 to M5 only, and its RAMs
 # block M1 to M4, so only M5 crosses them. At 40 % the global router's maze
-# stage found no path for a net in the narrow channels between the RAM
-# columns (GRT-0183), so the lane gets a larger core and wider channels.
+# stage found no path for a net in the narrow channels between the 56 RAM
+# columns of a full-size lane (GRT-0183), so the lane gets a larger core and
+# wider channels.
 ifeq ($(SYN_HARD_BLOCK)-$(DESIGN_NAME),1-aq_detect_lane)
 export CORE_UTILIZATION = 25
 endif
