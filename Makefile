@@ -341,16 +341,13 @@ pnr_part_args = SYN_TOP=$(PNR_TOP.$(1)) SYN_FLIST=syn/aq_syn_units.f \
                 SYN_PARAMS="$(PNR_PARAMS.$(1))" PNR_BLOCKS="$(PNR_BLOCKS.$(1))" \
                 PNR_WORK=$(PNR_ROOT)/$(1) $(call pnr_block_param_args,$(1))
 
-pnr_summary = status=0; \
+pnr_summary = status=0; passed=0; \
 	for part in $(PNR_PARTS); do \
 	  if [ "$$(cat $(PNR_ROOT)/$$part.$(1) 2>/dev/null)" = 0 ]; then \
-	    echo "pnr: partition $$part pass"; \
+	    echo "pnr: partition $$part pass"; passed=$$((passed + 1)); \
 	  else \
 	    echo "pnr: partition $$part fail, see $(PNR_ROOT)/$$part.$(2)"; status=1; \
 	  fi; \
-	done; \
-	passed=0; for part in $(PNR_PARTS); do \
-	  [ "$$(cat $(PNR_ROOT)/$$part.$(1) 2>/dev/null)" = 0 ] && passed=$$((passed + 1)); \
 	done; \
 	echo "RESULT: pnr $$passed of $(words $(PNR_PARTS)) partitions pass"; \
 	exit $$status
